@@ -1,0 +1,9 @@
+--timescale 1ps/1ps
+-f rtl/common/kap_common.f
+-f rtl/sp/kap_sp.f
+dv/checkers/kap_fifo_chk.sv
+dv/checkers/kap_async_fifo_chk.sv
+dv/checkers/kap_sp_chk.sv
+dv/checkers/kap_binds_common.sv
+dv/checkers/kap_binds_sp.sv
+dv/unit/sp/tb_sp.sv

@@ -1,0 +1,2 @@
++incdir+rtl/sp
+rtl/sp/kap_sp.v

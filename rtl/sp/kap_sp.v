@@ -1,0 +1,266 @@
+// Sample port. Samples are captured and packed eight to a block on
+// clk_sample, cross to clk_core through an eight-block async FIFO, and are
+// tagged there with the count of their first sample and the era. A block
+// that finds the FIFO full is dropped and counted, and the count rides with
+// the next block so the core can step its counter over the gap.
+//
+// Reset crossing: the sample side and the FIFO write side run on
+// rst_sample_n combined with rst_core_n synchronized to clk_sample, so a
+// core reset drops the partial block and the drop count at once. The core
+// side is never reset from the sample side. The FIFO flushes its read side
+// when the write side goes down and lets the write side resume only after
+// that flush, so both pointers restart at zero and a block caught by the
+// reset is never read. The drop counter restarts saturated, which marks the
+// first block after any reset as a gap of unknown length, and the core
+// ignores that mark on its own first block after a core reset.
+module kap_sp (
+    input  wire        clk_sample,
+    input  wire        rst_sample_n,
+    input  wire        sample_valid,
+    input  wire [ 3:0] sample_i,
+    input  wire [ 3:0] sample_q,
+    input  wire        clk_core,
+    input  wire        rst_core_n,
+    output wire        sp_blk_corr_valid,
+    input  wire        corr_blk_ready,
+    output wire        sp_blk_acq_valid,
+    input  wire        acqfe_blk_ready,
+    output wire [63:0] sp_blk_data,
+    output wire [47:0] sp_blk_count,
+    output wire        sp_blk_gap,
+    output wire        sp_blk_gap_unknown,
+    output wire [ 3:0] sp_blk_era,
+    output wire [47:0] sp_sample_count,
+    output wire [31:0] sp_drop_blocks,
+    output wire [ 3:0] sp_era,
+    output wire        sp_overflow_event
+);
+
+  `include "kap_sp.vh"
+
+  // Sample domain
+  wire rst_core_sample_n;
+  wire link_rst_n;
+
+  kap_sync_rst u_core_rst_sync (
+      .clk        (clk_sample),
+      .rst_async_n(rst_core_n),
+      .rst_sync_n (rst_core_sample_n)
+  );
+
+  assign link_rst_n = rst_sample_n & rst_core_sample_n;
+
+  // Capture
+  reg capture_valid;
+  reg [SP_SAMPLE_W-1:0] capture_i;
+  reg [SP_SAMPLE_W-1:0] capture_q;
+
+  always @(posedge clk_sample or negedge link_rst_n) begin
+    if (!link_rst_n) begin
+      capture_valid <= 1'b0;
+      capture_i     <= {SP_SAMPLE_W{1'b0}};
+      capture_q     <= {SP_SAMPLE_W{1'b0}};
+    end else begin
+      capture_valid <= sample_valid;
+      capture_i     <= sample_i;
+      capture_q     <= sample_q;
+    end
+  end
+
+  // Packing, first sample in lane 0
+  reg [SP_LANE_W-1:0] pack_lane;
+  reg [SP_BLK_W-SP_PAIR_W-1:0] pack_data;
+  reg [SP_DROP_W-1:0] drop_count;
+  wire fifo_full;
+
+  wire [SP_BLK_W-1:0] pack_next = {capture_q, capture_i, pack_data};
+  wire block_done = capture_valid && (pack_lane == SP_LAST_LANE);
+  wire fifo_write = block_done && !fifo_full;
+
+  always @(posedge clk_sample or negedge link_rst_n) begin
+    if (!link_rst_n) begin
+      pack_lane <= {SP_LANE_W{1'b0}};
+      pack_data <= {(SP_BLK_W - SP_PAIR_W) {1'b0}};
+    end else if (capture_valid) begin
+      pack_lane <= pack_lane + 1'b1;
+      pack_data <= pack_next[SP_BLK_W-1:SP_PAIR_W];
+    end
+  end
+
+  // Drop counter
+  always @(posedge clk_sample or negedge link_rst_n) begin
+    if (!link_rst_n) begin
+      drop_count <= SP_DROP_UNKNOWN;
+    end else if (block_done) begin
+      if (!fifo_full) begin
+        drop_count <= {SP_DROP_W{1'b0}};
+      end else if (drop_count != SP_DROP_UNKNOWN) begin
+        drop_count <= drop_count + 1'b1;
+      end
+    end
+  end
+
+  // Crossing
+  wire fifo_empty;
+  wire fifo_read;
+  wire [SP_ENTRY_W-1:0] fifo_entry;
+
+  kap_async_fifo #(
+      .WIDTH (SP_ENTRY_W),
+      .DEPTH (SP_FIFO_DEPTH),
+      .ADDR_W(SP_FIFO_ADDR_W)
+  ) u_fifo (
+      .wr_clk  (clk_sample),
+      .wr_rst_n(link_rst_n),
+      .wr_en   (fifo_write),
+      .wr_data ({drop_count, pack_next}),
+      .wr_full (fifo_full),
+      .rd_clk  (clk_core),
+      .rd_rst_n(rst_core_n),
+      .rd_en   (fifo_read),
+      .rd_data (fifo_entry),
+      .rd_empty(fifo_empty)
+  );
+
+  // Core domain, stage 1: decode the drop count
+  reg valid_s1;
+  reg block_seen;
+  reg [SP_BLK_W-1:0] data_s1;
+  reg gap_s1;
+  reg gap_unknown_s1;
+  reg [SP_DROP_W-1:0] drop_s1;
+  reg [SP_STEP_W-1:0] skip_s1;
+  reg [SP_STEP_W-1:0] step_s1;
+
+  wire [SP_DROP_W-1:0] entry_drop = fifo_entry[SP_ENTRY_DROP_LSB+:SP_DROP_W];
+  wire entry_first = !block_seen;
+  wire entry_unknown = !entry_first && (entry_drop == SP_DROP_UNKNOWN);
+  wire entry_known = !entry_first && !entry_unknown && (entry_drop != {SP_DROP_W{1'b0}});
+  wire [SP_DROP_W-1:0] entry_drop_known = entry_known ? entry_drop : {SP_DROP_W{1'b0}};
+
+  // Head: the block on the bus
+  reg corr_pending;
+  reg acq_pending;
+  reg [SP_BLK_W-1:0] head_data;
+  reg [SP_COUNT_W-1:0] head_count;
+  reg head_gap;
+  reg head_gap_unknown;
+  reg [SP_ERA_W-1:0] head_era;
+  reg [SP_DROP_W-1:0] head_drop;
+  reg [SP_COUNT_W-1:0] tag_count;
+  reg [SP_ERA_W-1:0] tag_era;
+
+  wire corr_take = corr_pending && corr_blk_ready;
+  wire acq_take = acq_pending && acqfe_blk_ready;
+  wire head_busy = corr_pending || acq_pending;
+  wire head_done = head_busy && (!corr_pending || corr_take) && (!acq_pending || acq_take);
+  wire head_load = valid_s1 && (!head_busy || head_done);
+  wire [SP_ERA_W-1:0] tag_era_next = gap_unknown_s1 ? tag_era + 1'b1 : tag_era;
+
+  assign fifo_read = !fifo_empty && (!valid_s1 || head_load);
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      valid_s1       <= 1'b0;
+      block_seen     <= 1'b0;
+      data_s1        <= {SP_BLK_W{1'b0}};
+      gap_s1         <= 1'b0;
+      gap_unknown_s1 <= 1'b0;
+      drop_s1        <= {SP_DROP_W{1'b0}};
+      skip_s1        <= {SP_STEP_W{1'b0}};
+      step_s1        <= {SP_STEP_W{1'b0}};
+    end else if (fifo_read) begin
+      valid_s1       <= 1'b1;
+      block_seen     <= 1'b1;
+      data_s1        <= fifo_entry[SP_ENTRY_BLK_LSB+:SP_BLK_W];
+      gap_s1         <= entry_known || entry_unknown;
+      gap_unknown_s1 <= entry_unknown;
+      drop_s1        <= entry_drop_known;
+      skip_s1        <= {1'b0, entry_drop_known, {SP_LANE_W{1'b0}}};
+      step_s1        <= {({1'b0, entry_drop_known} + 1'b1), {SP_LANE_W{1'b0}}};
+    end else if (head_load) begin
+      valid_s1 <= 1'b0;
+    end
+  end
+
+  // Tagging
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      head_data        <= {SP_BLK_W{1'b0}};
+      head_count       <= {SP_COUNT_W{1'b0}};
+      head_gap         <= 1'b0;
+      head_gap_unknown <= 1'b0;
+      head_era         <= {SP_ERA_W{1'b0}};
+      head_drop        <= {SP_DROP_W{1'b0}};
+      tag_count        <= {SP_COUNT_W{1'b0}};
+      tag_era          <= {SP_ERA_W{1'b0}};
+    end else if (head_load) begin
+      head_data        <= data_s1;
+      head_count       <= tag_count + {{(SP_COUNT_W - SP_STEP_W) {1'b0}}, skip_s1};
+      head_gap         <= gap_s1;
+      head_gap_unknown <= gap_unknown_s1;
+      head_era         <= tag_era_next;
+      head_drop        <= drop_s1;
+      tag_count        <= tag_count + {{(SP_COUNT_W - SP_STEP_W) {1'b0}}, step_s1};
+      tag_era          <= tag_era_next;
+    end
+  end
+
+  // Offer to both consumers
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      corr_pending <= 1'b0;
+      acq_pending  <= 1'b0;
+    end else if (head_load) begin
+      corr_pending <= 1'b1;
+      acq_pending  <= 1'b1;
+    end else begin
+      if (corr_take) begin
+        corr_pending <= 1'b0;
+      end
+      if (acq_take) begin
+        acq_pending <= 1'b0;
+      end
+    end
+  end
+
+  // Status, updated as each block leaves
+  reg [SP_COUNT_W-1:0] status_count;
+  reg [SP_DROP_TOTAL_W-1:0] status_drops;
+  reg [SP_ERA_W-1:0] status_era;
+  reg status_overflow;
+
+  localparam DROP_PAD_W = SP_DROP_TOTAL_W + 1 - SP_DROP_W;
+
+  wire [SP_DROP_TOTAL_W:0] drops_sum = {1'b0, status_drops} + {{DROP_PAD_W{1'b0}}, head_drop};
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      status_count    <= {SP_COUNT_W{1'b0}};
+      status_drops    <= {SP_DROP_TOTAL_W{1'b0}};
+      status_era      <= {SP_ERA_W{1'b0}};
+      status_overflow <= 1'b0;
+    end else begin
+      status_overflow <= head_done && head_gap;
+      if (head_done) begin
+        status_count <= head_count + SP_LANES;
+        status_drops <= drops_sum[SP_DROP_TOTAL_W] ? {SP_DROP_TOTAL_W{1'b1}} :
+            drops_sum[SP_DROP_TOTAL_W-1:0];
+        status_era <= head_era;
+      end
+    end
+  end
+
+  assign sp_blk_corr_valid  = corr_pending;
+  assign sp_blk_acq_valid   = acq_pending;
+  assign sp_blk_data        = head_data;
+  assign sp_blk_count       = head_count;
+  assign sp_blk_gap         = head_gap;
+  assign sp_blk_gap_unknown = head_gap_unknown;
+  assign sp_blk_era         = head_era;
+  assign sp_sample_count    = status_count;
+  assign sp_drop_blocks     = status_drops;
+  assign sp_era             = status_era;
+  assign sp_overflow_event  = status_overflow;
+
+endmodule
