@@ -1024,7 +1024,8 @@ module tb_cgen;
         "tb_cgen: seek latency at most %0d cycles (budget %0d), first replica sample after %0d",
         seek_latency_max, SeekBudget, replica_wait_max);
     $display("tb_cgen: %0d checks, %0d errors", checks, errors);
-    if (errors != 0) $fatal(1, "tb_cgen failed");
+    if (errors != 0) $fatal(1, "FAIL tb_cgen: %0d errors", errors);
+    $display("PASS tb_cgen");
     $finish;
   end
 

@@ -1,0 +1,57 @@
+# Kapuas-BBP: lint, test, elab, synth, mutants
+
+BUILD  ?= build
+SEED   ?= 1
+JOBS   ?= 4
+
+include tools/flow.mk
+
+BUILDS          := default no_glonass no_fine
+PARAMS_default  :=
+PARAMS_no_glonass := -GHAS_GLONASS=0
+PARAMS_no_fine  := -GHAS_FINE_FREQ=0
+
+UNITS := cgen fft sp host loop corr acq
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+PYTHON    ?= python3
+
+.PHONY: all lint test test-unit test-top test-verilator elab synth mutants clean
+
+all: lint test elab
+
+$(BUILD):
+	mkdir -p $(BUILD)
+
+# Lint: Verilator -Wall and slang on every shipped build
+lint: | $(BUILD)
+	@for b in $(BUILDS); do \
+	  case $$b in default) p="";; no_glonass) p="-GHAS_GLONASS=0";; no_fine) p="-GHAS_FINE_FREQ=0";; esac; \
+	  echo "lint $$b: verilator"; \
+	  $(VERILATOR) --lint-only -Wall --top-module kap_bbp $$p rtl/lint/waivers.vlt -f rtl/kap_bbp.f || exit 1; \
+	  echo "lint $$b: slang"; \
+	  $(SLANG) --quiet --top kap_bbp $$p -f rtl/kap_bbp.f || exit 1; \
+	done
+
+# Tests: unit testbenches and top-level regression on the simulator, then under Verilator
+test: test-unit test-top test-verilator
+
+test-unit: | $(BUILD)
+	$(PYTHON) dv/run_tests.py --sim "$(SIM_COMPILE) $(SIM_CACHE)" --random "$(SIM_RANDOM)" --build $(BUILD) --jobs $(JOBS) dv/tests/cases/units.list
+
+test-top: | $(BUILD)
+	$(PYTHON) dv/run_tests.py --sim "$(SIM_COMPILE) $(SIM_CACHE)" --random "$(SIM_RANDOM)" \
+	  --build $(BUILD) --jobs $(JOBS) dv/tests/cases/regression.list
+
+test-verilator: | $(BUILD)
+	$(PYTHON) dv/run_tests.py --verilator "$(VERILATOR)" --build $(BUILD) --jobs $(JOBS) dv/tests/cases/verilator.list
+
+# Elaboration: no unintended latch, loop, undriven or multiply driven net
+elab: | $(BUILD)
+	$(call elab_build,default,)
+	$(call elab_build,no_glonass,-GHAS_GLONASS=0)
+	$(call elab_build,no_fine,-GHAS_FINE_FREQ=0)
+
+clean:
+	rm -rf $(BUILD)
