@@ -45,6 +45,7 @@ def parse_list(path):
                 "random": False,
                 "timeout": 900,
                 "args": [],
+                "params": [],
             }
             if run["build"] not in BUILD_PARAMS:
                 sys.exit(f"{path}:{number}: unknown build {run['build']}")
@@ -55,6 +56,8 @@ def parse_list(path):
                     run["random"] = word.split("=", 1)[1]
                 elif word.startswith("timeout="):
                     run["timeout"] = int(word.split("=", 1)[1])
+                elif word.startswith("-G"):
+                    run["params"].append(word)
                 else:
                     run["args"].append(word)
             runs.append(run)
@@ -77,15 +80,19 @@ def run_sim(run, options):
     folder = os.path.join(options.build, "runs", label)
     os.makedirs(folder, exist_ok=True)
     command = shlex.split(options.sim) + ["-f", run["filelist"], "--top", run["top"], "--seed", str(seed)]
-    command += [p for p in BUILD_PARAMS[run["build"]]]
+    command += BUILD_PARAMS[run["build"]] + run["params"]
     if run["random"] and options.random:
         command += shlex.split(options.random.replace("SEED", str(seed)).replace("MODULE", run["random"]))
     command += [f"+SEED={seed}", f"+TEST={run['name']}"] + run["args"]
     return execute(run, label, folder, command)
 
 
+def build_key(run):
+    return (run["filelist"], run["top"], run["build"], " ".join(run["params"]))
+
+
 def verilator_build(run, options):
-    key = hashlib.sha256(f"{run['filelist']}|{run['top']}|{run['build']}".encode()).hexdigest()[:10]
+    key = hashlib.sha256("|".join(build_key(run)).encode()).hexdigest()[:10]
     folder = os.path.join(options.build, "verilator", f"{run['top']}.{run['build']}.{key}")
     binary = os.path.join(folder, "V" + run["top"])
     if os.path.exists(binary):
@@ -94,7 +101,7 @@ def verilator_build(run, options):
     command = shlex.split(options.verilator) + [
         "--binary", "--timing", "--assert", "--coverage", "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "-O2", "-j", "2", "--Mdir", folder, "--top-module", run["top"], "-f", run["filelist"],
-    ] + BUILD_PARAMS[run["build"]]
+    ] + BUILD_PARAMS[run["build"]] + run["params"]
     with open(os.path.join(folder, "build.log"), "w") as log:
         code = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT)
     if code != 0 or not os.path.exists(binary):
@@ -107,7 +114,7 @@ def run_verilator(run, options, binaries):
     label = f"{run['name']}.{run['build']}.{run['seed']}.vl"
     folder = os.path.join(options.build, "runs", label)
     os.makedirs(folder, exist_ok=True)
-    binary, error = binaries[(run["filelist"], run["top"], run["build"])]
+    binary, error = binaries[build_key(run)]
     if error:
         return label, run, error, 0.0
     command = [os.path.abspath(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
@@ -159,9 +166,9 @@ def main():
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         if options.verilator:
-            keys = sorted({(r["filelist"], r["top"], r["build"]) for r in runs})
+            keys = sorted({build_key(r) for r in runs})
             built = dict(zip(keys, pool.map(lambda k: verilator_build(
-                {"filelist": k[0], "top": k[1], "build": k[2]}, options), keys)))
+                {"filelist": k[0], "top": k[1], "build": k[2], "params": k[3].split()}, options), keys)))
             jobs = [pool.submit(run_verilator, r, options, built) for r in runs]
         else:
             jobs = [pool.submit(run_sim, r, options) for r in runs]
