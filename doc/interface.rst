@@ -701,8 +701,458 @@ Where requests meet
    * - abort against push and completion
      - see Acquisition
 
-Acquisition registers
----------------------
+Acquisition
+-----------
 
-The acquisition registers occupy 0x3000 to 0x3FFF and are specified in the Acquisition
-section.
+The acquisition engine searches a 10 ms snapshot of the sample stream for up to 32
+codes at a time. The front end mixes every sample down with the acquisition IF,
+resamples the result to exactly 2,048 complex 8-bit samples per millisecond and writes
+it into a ring of 20,480 samples. A search freezes the ring, and the sequencer then
+correlates the snapshot with each requested code by FFT: for every Doppler bin and
+every non-coherent millisecond one 2,048-sample frame passes through the Doppler
+rotator, the forward FFT, a multiply by the conjugate code spectrum, the inverse FFT and
+a magnitude-squared stage, and is added into a non-coherent sum. The best bin's peak
+and second peak decide detection, a fine stage refines the Doppler of a detected code,
+and each code yields one entry in the result queue.
+
+Front end
+~~~~~~~~~
+
+The front end takes every block from the block bus. Its settings are the front
+configuration: the IF word ``IF``, the resampler word ``R`` and the output shift ``SH``.
+While no request is running and the request queue is empty, the front configuration
+follows the registers ACQ_IF, ACQ_RATE and ACQ_FE_SHIFT. A running request sets it to the
+values captured when that request was pushed.
+
+The front end restarts at the first block after a core reset, at every block that
+follows a gap (known or unknown length), at the first block after the front
+configuration changes value, and at the first block after a frozen snapshot is
+released. A restart at the block tagged ``C0`` sets the IF phase ``theta``, the
+resampler phase ``rho`` and both accumulators to 0 and the output index to 0. From
+there every input sample ``(I, Q)`` (4-bit) is processed in order, exactly as follows.
+
+1. ``i = theta[31:24]``, ``c = COS[i]``, ``s = SIN[i]``, where
+   ``COS[i] = round(127 cos(2 pi (i + 0.5) / 256))`` and
+   ``SIN[i] = round(127 sin(2 pi (i + 0.5) / 256))``. For ``i = 0`` to 7 the cosine
+   is 127, 127, 127, 127, 126, 126, 125, 125.
+2. ``aI = aI + (I c + Q s)`` and ``aQ = aQ + (Q c - I s)``.
+3. ``theta = (theta + IF) mod 2^32``.
+4. If ``rho + R >= 2^32`` the sample closes an output sample: the output is
+   ``(sat8(rnd(aI, SH)), sat8(rnd(aQ, SH)))`` and both accumulators return to 0.
+5. ``rho = (rho + R) mod 2^32``.
+
+Here ``rnd(a, n) = floor((a + 2^(n-1)) / 2^n)`` for ``n > 0`` and ``rnd(a, 0) = a``,
+and ``sat8`` clamps to -128 to 127. The first input sample of an output sample is the
+sample after the one that closed the previous output (for output 0, sample ``C0``).
+For ``f_s`` samples per second, ``R = round(2,048,000 x 2^32 / f_s)`` gives 2,048
+outputs per millisecond (0x20C4_9BA6 at 16 MSPS). ``R`` must be at least 0x0400_0000.
+
+Snapshot ring
+~~~~~~~~~~~~~
+
+Output ``j`` since the restart is written at ring position ``j mod 20480``. The ring
+is divided into 40 segments of 512 samples. It is valid once 20,480 outputs have been
+written since the restart, which takes 10 ms. A restart makes it invalid again.
+
+A search holds the ring. The ring freezes at the first segment boundary at which it is
+valid while held, that is after output ``J - 1`` has been written, with ``J`` a
+multiple of 512 and ``J >= 20480``. The snapshot is outputs ``J - 20480`` to ``J - 1``,
+and snapshot sample ``n`` is output ``J - 20480 + n``. While the ring is frozen no
+output is written, gaps and configuration changes are ignored, and blocks are still
+taken from the bus. The snapshot carries:
+
+* ``T_s``, the sample count of the first input sample of snapshot sample 0;
+* its era, the era of block ``C0`` (every gap restarts the ring, so a snapshot never
+  spans two eras);
+* its power ``P``, the sum of ``I^2 + Q^2`` over the 20,480 snapshot samples (30 bits);
+* the ring start ``C0``.
+
+A request that starts while the ring is invalid, or not at a segment boundary, waits.
+From a valid ring the wait for the boundary is at most 512 outputs (0.25 ms).
+
+The ring is released when a request completes, unless the request at the head of the
+queue at that moment has REUSE set and the same front configuration. That request then
+starts on the same snapshot with no wait and reports the same ``T_s``. Otherwise the
+front end restarts at the next block, and the next snapshot is valid 10 ms later.
+
+Search order
+~~~~~~~~~~~~
+
+Requests run one at a time in push order. A request searches the codes whose bits are
+set in ACQ_CODES, in ascending entry number. For each code it searches bins
+``b = 0`` to ``BINS - 1`` in ascending order, with the rotator word
+``w_b = (BIN_START + b x BIN_STEP) mod 2^32``, and for each bin the non-coherent
+milliseconds ``m = 0`` to ``K - 1`` (``K`` = ACQ_NONCOH). Millisecond ``m`` uses snapshot
+samples ``2048 m`` to ``2048 m + 2047``. Every code yields exactly one result entry,
+detected or not, in code order. A rotator word is a frequency in units of
+2,048,000 / 2^32 Hz (2,097.152 words per Hz), so the default bins of IF -7 kHz to
++7 kHz in 500 Hz steps are ``BIN_START = 0xFF20_0000`` (-14,680,064) and
+``BIN_STEP = 0x0010_0000``.
+
+Correlation
+~~~~~~~~~~~
+
+The rotator takes snapshot sample ``2048 m + k`` (``k = 0`` to 2,047) as
+``(I, Q)`` (8-bit) and the phase ``phi = (k x w_b) mod 2^32``, which restarts at 0 for
+every frame. With ``c`` and ``s`` from the table above at ``phi[31:24]``, the rotated
+sample is ``y = (I c + Q s) + j (Q c - I s)``. The replica ``r[k]`` of a code is +1 for
+chip bit 0 and -1 for chip bit 1 of chip ``floor(k L / 2048)``, with ``L`` = 1,023
+(mode 0) or 511 (mode 1) and the chips defined in Tracking arithmetic.
+
+For every frame the engine computes a scaled estimate of the circular correlation
+
+``c_m[tau] = sum over k of y_m[k] r[(k - tau) mod 2048]``, ``tau = 0`` to 2,047,
+
+and adds ``|c_m[tau]|^2`` into the bin's non-coherent sum. Two exponents fix the scale.
+They are chosen before the frames, so all frames of a code share one scale and peaks
+compare across bins.
+
+* The search exponent ``E_f`` comes from the snapshot power:
+  ``E_f = min(11, max(-4, floor((bitlength(P) - 19) / 2)))``, where ``bitlength(x)`` is
+  the number of bits of ``x`` (0 for 0). The forward FFT takes ``y x 2^max(0, -E_f)``
+  and halves after each of its first ``max(0, E_f)`` stages.
+* The code exponent ``E_c`` comes from the code spectrum. The code FFT takes
+  ``2^17 r`` and halves after every stage. Its output, rounded to a quarter
+  (``rnd(v, 2)``) and saturated to 16 bits per component, is the stored spectrum
+  ``C``, which is about 16 times the DFT of ``r``. With ``M`` the largest ``|Re C|``
+  or ``|Im C|`` over all 2,048 bins, ``E_c = bitlength(M)``. The product of the
+  forward output and ``conj(C)`` is shifted down by ``E_c`` with rounding and
+  saturated to 20 bits, and the inverse FFT halves after its first six stages.
+
+Each inverse output ``(u, v)`` gives the magnitude ``floor((u^2 + v^2) / 256)``, and
+the non-coherent sum ``S[tau]`` of a bin adds the ``K`` magnitudes with saturation at
+2^32 - 1. With ``E = E_f + E_c``,
+
+``S[tau] = 2^(10 - 2E) x sum over m of |c_m[tau]|^2``
+
+to within the rounding of the FFTs. Both exponents are reported with every result. A
+test compares ``S`` with the NumPy circular correlation of the same snapshot and
+replica scaled by ``2^(10 - 2E)``. Over the 2,048 sums of a bin the error energy is at
+least 40 dB below the reference energy, and peaks agree to 2 %.
+
+Peak, second peak and detection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each bin the peak is the largest ``S[tau]`` and its index the smallest ``tau``
+holding that value. The second peak is the largest ``S[tau]`` whose circular distance
+from the peak index is more than 2 (``min(|d|, 2048 - |d|) > 2``). The best bin is the
+bin with the largest peak, the lowest bin on a tie. Both are tracked while the sums
+stream by. The code is detected when
+
+``PEAK x 256 >= THRESHOLD x SECOND``
+
+with THRESHOLD in unsigned Q8.8 (0x01CD is 1.80). Both products are exact integers.
+
+The code phase at ``T_s`` follows from the peak index ``tau`` of the best bin: with
+``q = (2048 - tau) mod 2048`` and ``v = q x L``, the chip is ``floor(v / 2048)`` and the
+fraction (Q0.32) is ``(v mod 2048) x 2^21``. These are the values that the Handoff
+paragraph takes as the result chip and fraction at ``T_s``.
+
+Fine frequency
+~~~~~~~~~~~~~~
+
+When the build has ``HAS_FINE_FREQ = 1``, the request has FINE set and the code is
+detected, the fine stage refines the Doppler. With ``b`` the best bin and ``tau`` its
+peak index, it forms for every snapshot sample ``n = 0`` to 20,479
+
+``z_n = r[(n - tau) mod 2048] x y_n``,
+
+where ``y_n`` is the rotated sample with the continuous phase ``(n x w_b) mod 2^32``.
+It sums ``z_n`` over 80 dumps of 256 samples (``d_0`` to ``d_79``), scales each dump to
+``e = sat16(rnd(d, E_f + 7))`` per component, and squares it to
+``q = sat20(Re(e)^2 - Im(e)^2) + j sat20(2 Re(e) Im(e))``, which removes the data sign.
+The 80 values, padded with 176 zeros, go through a 256-point forward FFT that halves
+after its first six stages. The fine bin ``k`` is the index of the largest
+``Re^2 + Im^2`` of its output (the lowest index on a tie), read as signed
+(``k - 256`` for ``k >= 128``). A step is 15.625 Hz, which is ``2^15`` rotator words,
+so the reported Doppler word is ``w_b + k x 2^15``. A data-bit flip inside the snapshot
+does not move the peak.
+
+Without the fine stage, or when it does not run, the Doppler word is ``w_b`` and the
+fine bin is 0.
+
+Results
+~~~~~~~
+
+The result queue holds 32 entries. The head entry is shown in ACQ_RES_W0 to
+ACQ_RES_W7, and a write to ACQ_RES_POP removes it. When the queue is full the
+sequencer waits until there is room, and never drops a result. A read of a result word
+after a pop returns the new head. ACQ_RESULT is raised as each entry is pushed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - W0
+     - [0]
+     - VALID: the queue is not empty (all other words read 0 when it is)
+   * - W0
+     - [1], [2]
+     - DETECTED, FINE (the fine stage ran)
+   * - W0
+     - [7:4]
+     - era of the snapshot
+   * - W0
+     - [12:8]
+     - code entry
+   * - W0
+     - [20:16]
+     - best bin ``b``
+   * - W0
+     - [31:24]
+     - tag of the request
+   * - W1
+     - [31:0]
+     - ``T_s`` bits [31:0]
+   * - W2
+     - [15:0], [25:16]
+     - ``T_s`` bits [47:32], chip at ``T_s``
+   * - W3
+     - [31:0]
+     - chip fraction at ``T_s`` (Q0.32)
+   * - W4
+     - [31:0]
+     - Doppler word, signed, in rotator words
+   * - W5
+     - [31:0]
+     - PEAK, the best bin's peak ``S``
+   * - W6
+     - [31:0]
+     - SECOND, the best bin's second peak
+   * - W7
+     - [10:0]
+     - peak index ``tau``
+   * - W7
+     - [15:11]
+     - code exponent ``E_c`` (0 to 16)
+   * - W7
+     - [23:16]
+     - fine bin ``k``, signed
+   * - W7
+     - [28:24]
+     - search exponent ``E_f``, signed
+
+The Doppler in Hz is the signed word times 2,048,000 / 2^32. For a tracking channel at
+sample rate ``f_s`` the carrier Doppler word is the Doppler in Hz times
+``2^32 / f_s``.
+
+Requests, abort and queues
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write to ACQ_PUSH captures every search setting (ACQ_IF, ACQ_RATE, ACQ_FE_SHIFT,
+ACQ_BIN_START, ACQ_BIN_STEP, ACQ_BIN_COUNT, ACQ_CODES, ACQ_NONCOH, ACQ_THRESHOLD and
+ACQ_OPTIONS) into a new entry of the request queue and gives it the next 8-bit tag
+(1 to 255, then 1 again). Later register writes change no queued or running request.
+Up to four requests wait in the queue beside the running one. A push gets SLVERR and
+changes nothing when the queue holds four requests, ACQ_CODES is 0, ACQ_BIN_COUNT is not
+1 to 32, ACQ_NONCOH is not 1 to 10, or ACQ_RATE is below 0x0400_0000.
+
+A request starts, leaving the queue, in the cycle after the previous one completes, or
+at most two cycles after its push when the sequencer is idle. It completes when its
+last result has been pushed. ACQ_DONE is raised at every completion, whether normal or
+aborted.
+
+A write to ACQ_ABORT aborts the running request. The sequencer stops issuing frames at
+the next frame boundary, discards the partial code and every result of the request
+not yet pushed, and ends at once a wait for the ring or for room in the result queue.
+The request then completes as aborted (ACQ_STATUS.ABORTED, ACQ_DONE) within 10,000
+cycles of the write, with no result entry of its own. Results it pushed before stay in
+the queue. Queued requests are not affected and start in turn.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - abort with no request running
+     - OKAY, no effect
+   * - abort in the cycle the running request completes, or after
+     - OKAY, no effect: the request completed normally
+   * - abort, then push
+     - the pushed request is queued and starts after the aborted one completes
+   * - push while a request is being aborted
+     - queued as usual; the abort applies only to the request running when it was written
+   * - pop against a result push
+     - both act; a pop of an empty queue does nothing
+   * - push to a full request queue
+     - SLVERR, nothing changes
+   * - code table write to an entry that a running or queued request uses
+     - SLVERR, nothing changes
+   * - register write while a request runs
+     - takes effect for later pushes (and for the front when the sequencer is idle)
+
+No result of an aborted request is pushed after the ABORT write is acknowledged.
+
+Code table
+~~~~~~~~~~
+
+The code table holds 32 entries with the fields of a channel's code configuration
+(mode, G1 and G2 feedback masks, initial states and output masks). An entry is used by
+a request whose ACQ_CODES bit for it is set, from the push until the request
+completes. A write to any register of a used entry gets SLVERR and changes nothing.
+With ``HAS_GLONASS = 0`` a write of mode 1 gets SLVERR. Entries read 0 after reset.
+
+Timing
+~~~~~~
+
+The forward engine runs every frame back to back: per code one code FFT (overlapped
+with the previous code's last frame) and ``BINS x K`` correlation frames of 2,048
+cycles, plus a 256-cycle frame for each fine stage. ACQ_CYCLES counts the core cycles
+of a request from its start to its completion, and ACQ_RING_WAIT the part of them
+spent waiting for the ring. A search of 32 codes, 29 bins and ``K = 4`` that starts with
+the ring valid completes in at most 9,000,000 cycles, including the wait for a segment
+boundary.
+
+FFT saturation sets the sticky ACQ_STATUS.FFT_SAT bit and raises FFT_SAT once, and
+results are still reported. A write to ACQ_SAT_CLEAR clears the bit.
+
+Acquisition registers
+~~~~~~~~~~~~~~~~~~~~~
+
+Registers follow the rules of the register map. The settings registers below take
+effect at the next push. Reset values are 0 unless given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - fields
+   * - 0x3000
+     - ACQ_IF
+     - W
+     - IF word per input sample
+   * - 0x3004
+     - ACQ_RATE
+     - W
+     - resampler word ``R``, reset 0x20C4_9BA6 (16 MSPS)
+   * - 0x3008
+     - ACQ_FE_SHIFT
+     - W
+     - [3:0] output shift ``SH``, reset 5
+   * - 0x300C
+     - ACQ_BIN_START
+     - W
+     - signed rotator word of bin 0, reset 0xFF20_0000 (-7 kHz)
+   * - 0x3010
+     - ACQ_BIN_STEP
+     - W
+     - rotator word step, reset 0x0010_0000 (500 Hz)
+   * - 0x3014
+     - ACQ_BIN_COUNT
+     - W
+     - [5:0] bins, 1 to 32, reset 29
+   * - 0x3018
+     - ACQ_CODES
+     - W
+     - one bit per code table entry
+   * - 0x301C
+     - ACQ_NONCOH
+     - W
+     - [3:0] non-coherent milliseconds ``K``, 1 to 10, reset 4
+   * - 0x3020
+     - ACQ_THRESHOLD
+     - W
+     - [15:0] ratio threshold, unsigned Q8.8, reset 0x01CD
+   * - 0x3024
+     - ACQ_OPTIONS
+     - W
+     - [0] FINE, reset 1 (reads 0 and is ignored with ``HAS_FINE_FREQ = 0``), [1] REUSE
+   * - 0x3040
+     - ACQ_PUSH
+     - WO
+     - any write pushes a request
+   * - 0x3044
+     - ACQ_ABORT
+     - WO
+     - any write aborts the running request
+   * - 0x3048
+     - ACQ_SAT_CLEAR
+     - WO
+     - any write clears FFT_SAT
+   * - 0x3050
+     - ACQ_STATUS
+     - RO
+     - [0] BUSY, [1] RING_VALID, [2] RING_HELD, [3] WAIT_RING, [4] WAIT_QUEUE,
+       [5] ABORTED (the last completed request was aborted), [6] FFT_SAT,
+       [10:8] requests waiting, [21:16] results in the queue
+   * - 0x3054
+     - ACQ_TAGS
+     - RO
+     - [7:0] tag of the last accepted push, [15:8] tag of the running request (0 when
+       idle), [23:16] tag of the last completed request
+   * - 0x3058
+     - ACQ_CYCLES
+     - RO
+     - cycles of the running or last request, saturating
+   * - 0x305C
+     - ACQ_RING_WAIT
+     - RO
+     - cycles of the running or last request spent waiting for the ring, saturating
+   * - 0x3060
+     - ACQ_SNAP_TS_LO
+     - RO
+     - ``T_s`` [31:0] of the last frozen snapshot
+   * - 0x3064
+     - ACQ_SNAP_TS_HI
+     - RO
+     - [15:0] ``T_s`` [47:32]
+   * - 0x3068
+     - ACQ_SNAP_START_LO
+     - RO
+     - ring start ``C0`` [31:0] of the last frozen snapshot
+   * - 0x306C
+     - ACQ_SNAP_START_HI
+     - RO
+     - [15:0] ``C0`` [47:32]
+   * - 0x3070
+     - ACQ_SNAP_POWER
+     - RO
+     - [29:0] snapshot power ``P``
+   * - 0x3074
+     - ACQ_SNAP_INFO
+     - RO
+     - [3:0] era, [12:8] ``E_f`` (signed), [16] a snapshot has been frozen since reset
+   * - 0x3080 + 4w
+     - ACQ_RES_W0 to W7
+     - RO
+     - head result entry, see Results
+   * - 0x30A0
+     - ACQ_RES_POP
+     - WO
+     - any write removes the head entry
+   * - 0x30B0
+     - ACQ_CORR_INDEX
+     - W
+     - [10:0] index into the published sums
+   * - 0x30B4
+     - ACQ_CORR_DATA
+     - RO
+     - published ``S[index]``; each read advances the index by 1 (mod 2,048)
+   * - 0x30B8
+     - ACQ_CORR_INFO
+     - RO
+     - [0] valid, [12:8] code entry, [20:16] bin, [31:24] request tag of the published sums
+   * - 0x3200 + 16e
+     - ACQ_TBL_MODE[e]
+     - W
+     - [0] code mode of entry ``e``
+   * - 0x3204 + 16e
+     - ACQ_TBL_POLY[e]
+     - W
+     - [9:0] G1 feedback mask, [25:16] G2 feedback mask
+   * - 0x3208 + 16e
+     - ACQ_TBL_INIT[e]
+     - W
+     - [9:0] G1 initial state, [25:16] G2 initial state
+   * - 0x320C + 16e
+     - ACQ_TBL_TAPS[e]
+     - W
+     - [9:0] G1 output mask, [25:16] G2 output mask
+
+The published sums are the sums ``S`` of the best bin of the last code that finished
+its coarse search. They stay until the next code finishes. A read of ACQ_CORR_DATA
+while ACQ_CORR_INFO.valid is 0 returns 0.
