@@ -1,0 +1,44 @@
+# Constraints for one unit built as its own top (times in ps, loads in fF)
+
+set core_period 2500
+set sample_period 31250
+
+# Clocks
+create_clock -name clk_core -period $core_period [get_ports clk_core]
+if {[llength [get_ports -quiet clk_sample]] > 0} {
+  create_clock -name clk_sample -period $sample_period [get_ports clk_sample]
+
+  # Only the Gray-coded FIFO pointers, the FIFO words behind them and the
+  # synchronizers cross between the clocks, so no path between them is timed.
+  set_clock_groups -asynchronous \
+      -group [get_clocks clk_core] \
+      -group [get_clocks clk_sample]
+  set_clock_uncertainty -setup 200 [get_clocks clk_sample]
+  set_clock_uncertainty -hold 20 [get_clocks clk_sample]
+}
+set_clock_uncertainty -setup 100 [get_clocks clk_core]
+set_clock_uncertainty -hold 20 [get_clocks clk_core]
+
+# Port groups. Inside the block a unit's resets come from a kap_sync_rst, so
+# they release on the clock edge and are timed like any other input here.
+set sample_inputs [get_ports -quiet {sample_valid sample_i sample_q rst_sample_n}]
+set core_inputs [all_inputs -no_clocks]
+foreach port $sample_inputs {
+  set core_inputs [delete_from_list $core_inputs $port]
+}
+
+# Core-clock ports
+set_input_delay -max [expr {0.40 * $core_period}] -clock clk_core $core_inputs
+set_input_delay -min [expr {0.05 * $core_period}] -clock clk_core $core_inputs
+set_output_delay -max [expr {0.40 * $core_period}] -clock clk_core [all_outputs]
+set_output_delay -min [expr {-0.02 * $core_period}] -clock clk_core [all_outputs]
+
+# Sample-clock ports
+if {[llength $sample_inputs] > 0} {
+  set_input_delay -max [expr {0.40 * $sample_period}] -clock clk_sample $sample_inputs
+  set_input_delay -min [expr {0.02 * $sample_period}] -clock clk_sample $sample_inputs
+}
+
+# Port environment
+set_input_transition 20 [all_inputs -no_clocks]
+set_load 2 [all_outputs]
