@@ -17,7 +17,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 PYTHON    ?= python3
 
-.PHONY: all lint test test-unit test-top test-verilator elab synth mutants clean
+.PHONY: all lint test test-unit test-top test-verilator elab synth synth-builds mutants clean
 
 all: lint test elab
 
@@ -55,3 +55,11 @@ elab: | $(BUILD)
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis for ASAP7 at the slow corner, full default design
+synth: | $(BUILD)
+	$(synth_recipe)
+
+synth-builds: | $(BUILD)
+	$(call synth_build,no_glonass,HAS_GLONASS=0)
+	$(call synth_build,no_fine,HAS_FINE_FREQ=0)
