@@ -377,4 +377,11 @@ module kap_bbp #(
   );
 
   // ACQUISITION
+  assign acqfe_blk_ready   = 1'b1;
+  assign acqseq_reg_ack    = host_acq_req;
+  assign acqseq_reg_rdata  = 32'd0;
+  assign acqseq_reg_err    = 1'b1;
+  assign acqseq_evt_done   = 1'b0;
+  assign acqseq_evt_result = 1'b0;
+  assign acqseq_evt_sat    = 1'b0;
 endmodule
