@@ -291,7 +291,9 @@ Simultaneous AXI accesses: the slave accepts a write (address and data) and a re
 the same cycle. A read that is accepted in the same cycle as a write to the same register
 returns the value before the write. Only one write is outstanding: the next write is not
 accepted until the B response of the previous one has been taken. Reads are not held up
-by an outstanding COMMIT.
+by an outstanding COMMIT. The ready outputs are registered, so an access offered in the
+first cycle after a reset ends is accepted one cycle later. A read of the acquisition
+range that gets SLVERR returns 0.
 
 Channel configuration and commits
 ---------------------------------
@@ -418,7 +420,8 @@ Starts. A pending start is judged at the channel's slot in every pass. If ``T_st
 within the block (``C <= T_start <= C + 7``) the channel starts at lane ``T_start - C``. If
 ``T_start < C``, or the block's era differs from the era current when the start was
 accepted, the start is late: the channel stays idle, the pending flag clears and
-START_LATE is raised. Otherwise it keeps waiting.
+START_LATE is raised. A late start is not a landing, so the generation and run do not
+change. Otherwise it keeps waiting.
 
 Handoff. For a start with handoff the code phase at ``T_start`` is
 ``phase(T_s) + (T_start - T_s) x inc``, where ``phase(T_s)`` is the staged result chip and
@@ -490,6 +493,10 @@ Flags. A dump is *first* if it is the first dump of its run, and *partial* if it
 a start or a jump rather than at an epoch. A dump is marked *loss* if the channel's
 sample-loss flag was set when it closed, and *stop* if it is the last dump before a stop.
 
+A dump carries the generation, commit sequence number, run, loop parameters and NCO
+words under which it was made. A commit landing at its closing epoch counts from the next
+dump, so the sequence number of a stop appears in no dump.
+
 Dump queue. The correlator writes every dump into a queue of 128 entries. If the queue is
 full the dump is dropped, DUMP_DROPS counts it and DUMP_DROP is raised. Tracking itself
 never waits.
@@ -500,7 +507,9 @@ Measurement records
 Each dump yields one record of eight 64-bit beats on the AXI4-Stream, ``tlast`` on the
 eighth. Records appear in the order their dumps were written. The measurement FIFO holds
 512 beats. Tracking never waits for the stream: when a record does not fit in the FIFO's
-free space it is dropped whole, MEAS_DROPS counts it and MEAS_DROP is raised. The stream
+free space it is dropped whole, MEAS_DROPS counts it and MEAS_DROP is raised. A record
+is taken if at most 504 beats are held at its first beat; a beat leaving in the same
+cycle does not count as free. MEAS_LEVEL counts every beat not yet taken by the stream. The stream
 follows AXI4-Stream rules: once ``m_axis_tvalid`` is high it stays high with stable
 ``tdata`` and ``tlast`` until ``m_axis_tready`` is high.
 
@@ -597,9 +606,17 @@ Either way the latch disarms, unless it was armed again in the meantime.
      - [31:0]
      - carrier phase fraction
 
-An entry written by an earlier arm reads with valid 0. A channel that is idle, waiting for
-``T_start``, has a commit pending, or has its sample-loss flag is captured with valid 0
-and the matching reason bit set.
+An entry written by an earlier arm reads with valid 0, also once the sequence number comes
+round again after 256 arms. Entries not written since reset read 0. A channel that is
+idle, waiting for ``T_start``, has a commit pending, or has its sample-loss flag is
+captured with valid 0 and the matching reason bits set. The reason bits are set
+independently, so a channel waiting for ``T_start`` has idle, pending and waiting set. A
+commit counts as pending until the sample where it lands, and a late start is not
+pending in its own block. The phase fields of an idle channel read 0.
+
+LATCH_ARM clears the done and late bits of LATCH_STATUS. A done or late report for the
+current arm sets its bit and disarms. A report for an arm that has since been replaced
+still raises its interrupt but leaves LATCH_STATUS alone.
 
 Loop updates
 ------------
@@ -610,8 +627,8 @@ and code NCO words into the channel's update slot, tagged with the run number. T
 correlator applies an update at the channel's next epoch, and only if it belongs to the
 current run. A reconfigure or stop landing at the same epoch wins and the update is
 discarded; a retune landing at that epoch applies it. An update is expected at epoch
-``k + 1`` exactly when the dump closed at epoch ``k`` was a full, non-first dump of the
-current run with a loop enabled. An expected update that is missing raises LOOP_LATE.
+``k + 1`` exactly when the dump closed at epoch ``k`` was written to the dump queue (not
+dropped) and was a full, non-first dump of the current run with a loop enabled. An expected update that is missing raises LOOP_LATE.
 With every loop disabled (loop parameters 0, the reset value) a channel runs open loop on
 its configured words.
 
