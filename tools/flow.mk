@@ -57,3 +57,6 @@ define synth_recipe
 	  done > $(SYNTH_DIR)/report.txt; \
 	  cat $(SYNTH_DIR)/report.txt; exit $$status
 endef
+
+# Compile without running, for the mutant build check
+SIM_COMPILE_ONLY ?= --lint-only
