@@ -63,3 +63,10 @@ synth: | $(BUILD)
 synth-builds: | $(BUILD)
 	$(call synth_build,no_glonass,HAS_GLONASS=0)
 	$(call synth_build,no_fine,HAS_FINE_FREQ=0)
+
+# Mutants: deliberate one-line faults on copies, each run against its test
+MUTANT_UNITS ?= cgen sp common
+
+mutants: | $(BUILD)
+	$(PYTHON) dv/mutants/run.py --sim "$(SIM_COMPILE)" --random="$(SIM_RANDOM)" \
+	  --compile-only="$(SIM_COMPILE_ONLY)" --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANT_UNITS)
