@@ -1,0 +1,5 @@
+-f rtl/common/kap_common.f
+-f rtl/loop/kap_loop.f
+dv/checkers/kap_loop_chk.sv
+dv/checkers/kap_binds_loop.sv
+dv/unit/loop/tb_loop.sv

@@ -1,0 +1,113 @@
+// Vectoring CORDIC, one micro-rotation a cycle. The vector is first folded
+// into the right half-plane; the wide form then starts its angle at half a
+// turn. Angle and magnitude are valid with done and hold until the next start.
+module kap_loop_cordic (
+    clk_core,
+    rst_core_n,
+    loop_cordic_start,
+    loop_cordic_wide,
+    loop_cordic_x,
+    loop_cordic_y,
+    loop_cordic_done,
+    loop_cordic_angle,
+    loop_cordic_mag
+);
+
+  `include "kap_defs.vh"
+  `include "kap_loop.vh"
+
+  input wire clk_core;
+  input wire rst_core_n;
+  input wire loop_cordic_start;
+  input wire loop_cordic_wide;
+  input wire [KAP_LOOP_CORDIC_W-1:0] loop_cordic_x;
+  input wire [KAP_LOOP_CORDIC_W-1:0] loop_cordic_y;
+  output wire loop_cordic_done;
+  output wire [KAP_LOOP_ANGLE_W-1:0] loop_cordic_angle;
+  output wire [KAP_LOOP_CORDIC_W-1:0] loop_cordic_mag;
+
+  localparam integer STEP_LAST_INDEX = KAP_LOOP_CORDIC_STEPS - 1;
+  localparam [KAP_LOOP_STEP_CNT_W-1:0] STEP_LAST = STEP_LAST_INDEX[KAP_LOOP_STEP_CNT_W-1:0];
+  localparam [KAP_LOOP_ANGLE_W-1:0] HALF_TURN = 16'h8000;
+
+  reg busy;
+  reg done;
+  reg [KAP_LOOP_STEP_CNT_W-1:0] step;
+  reg zero;
+  reg signed [KAP_LOOP_CORDIC_W-1:0] x;
+  reg signed [KAP_LOOP_CORDIC_W-1:0] y;
+  reg [KAP_LOOP_ANGLE_W-1:0] z;
+  reg [KAP_LOOP_ANGLE_W-1:0] atan;
+
+  wire signed [KAP_LOOP_CORDIC_W-1:0] x_shift = x >>> step;
+  wire signed [KAP_LOOP_CORDIC_W-1:0] y_shift = y >>> step;
+  wire x_negative = loop_cordic_x[KAP_LOOP_CORDIC_W-1];
+  wire x_zero = (loop_cordic_x == {KAP_LOOP_CORDIC_W{1'b0}});
+  wire y_zero = (loop_cordic_y == {KAP_LOOP_CORDIC_W{1'b0}});
+
+  // atan(2^-i) in 2^-16 turn
+  always @(*) begin
+    case (step)
+      4'd0: atan = 16'd8192;
+      4'd1: atan = 16'd4836;
+      4'd2: atan = 16'd2555;
+      4'd3: atan = 16'd1297;
+      4'd4: atan = 16'd651;
+      4'd5: atan = 16'd326;
+      4'd6: atan = 16'd163;
+      4'd7: atan = 16'd81;
+      4'd8: atan = 16'd41;
+      4'd9: atan = 16'd20;
+      4'd10: atan = 16'd10;
+      4'd11: atan = 16'd5;
+      4'd12: atan = 16'd3;
+      default: atan = 16'd1;
+    endcase
+  end
+
+  // Sequencing
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      busy <= 1'b0;
+      done <= 1'b0;
+      step <= {KAP_LOOP_STEP_CNT_W{1'b0}};
+    end else begin
+      done <= 1'b0;
+      if (loop_cordic_start) begin
+        busy <= 1'b1;
+        step <= {KAP_LOOP_STEP_CNT_W{1'b0}};
+      end else if (busy) begin
+        step <= step + 1'b1;
+        if (step == STEP_LAST) begin
+          busy <= 1'b0;
+          done <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Micro-rotations
+  always @(posedge clk_core) begin
+    if (loop_cordic_start) begin
+      zero <= x_zero && y_zero;
+      x <= x_negative ? -loop_cordic_x : loop_cordic_x;
+      y <= x_negative ? -loop_cordic_y : loop_cordic_y;
+      z <= (loop_cordic_wide && x_negative) ? HALF_TURN : {KAP_LOOP_ANGLE_W{1'b0}};
+    end else if (busy) begin
+      if (!y[KAP_LOOP_CORDIC_W-1]) begin
+        x <= x + y_shift;
+        y <= y - x_shift;
+        z <= z + atan;
+      end else begin
+        x <= x - y_shift;
+        y <= y + x_shift;
+        z <= z - atan;
+      end
+    end
+  end
+
+  assign loop_cordic_done  = done;
+  assign loop_cordic_angle = zero ? {KAP_LOOP_ANGLE_W{1'b0}} : z;
+  assign loop_cordic_mag   = zero ? {KAP_LOOP_CORDIC_W{1'b0}} : x;
+
+endmodule
