@@ -275,7 +275,7 @@ registers read 0, "RO" registers ignore writes with OKAY. Reset values are 0 unl
    * - 0x1000 + 4c
      - CH_STATUS[c]
      - RO
-     - [0] active, [1] commit pending, [4:2] pending kind, [5] sample loss, [8] carrier lock, [9] code lock, [10] bit sync, [23:16] sequence number of the last accepted commit
+     - [0] active, [1] commit pending, [4:2] pending kind (0 when none is pending), [5] sample loss, [8] carrier lock, [9] code lock, [10] bit sync, [23:16] sequence number of the last accepted commit
    * - 0x2000 + 32c + 4w
      - LATCH_RES[c][w]
      - RO
@@ -342,8 +342,14 @@ Derived words. The carrier NCO word is ``STG_CARR_IF + STG_CARR_DOPP`` (modulo 2
 as signed). The code NCO increment is
 ``STG_CODE_RATE + ((STG_CARR_DOPP x STG_CODE_RATIO) >>> 32)``, where the product is of a
 signed 32-bit and an unsigned 32-bit number, exact in 64 bits, shifted arithmetically.
+The sum is exact, not modulo 2^32, for the limit check.
 
-Limits. A commit is refused (SLVERR, nothing changes) when:
+Limits. The code mode, increment and chip checks apply to a reconfigure and to both
+starts; a start with handoff does not check STG_CODE_CHIP, and its propagated chip is
+taken modulo L. The handoff era is compared, and the era of a start recorded, in the
+decision cycle. The staging registers cannot change while a COMMIT is outstanding, since
+the next write waits for its response. A commit is refused (SLVERR, nothing changes)
+when:
 
 * the channel is at or above ``CHANNELS``, or the kind is above 4;
 * the code mode is 1 and the build has ``HAS_GLONASS = 0`` (reconfigure and starts);
@@ -632,11 +638,374 @@ dropped) and was a full, non-first dump of the current run with a loop enabled. 
 With every loop disabled (loop parameters 0, the reset value) a channel runs open loop on
 its configured words.
 
-Loop parameters
----------------
+Loops
+-----
 
-The 64 loop parameter bits (STG_LOOP1 in [63:32], STG_LOOP0 in [31:0]) are specified in
-the Loops section. The value 0 disables every loop.
+The loop processor runs the tracking loops of every channel in hardware. It takes
+the dumps in queue order, one at a time, and keeps a state record for each channel.
+Each dump either initializes the channel's loops or runs one tracking step. A
+tracking step measures the carrier phase, the carrier frequency and the code phase
+error from the dump's sums, updates the lock indicators, the C/N0 estimate and the
+bit synchronization, and computes new carrier and code NCO words. The words go to the
+channel's update slot, and the correlator applies them at the channel's next epoch.
+Every dump, whatever its kind, yields one measurement record, and the lock, bit sync,
+navigation bit and C/N0 fields of the record are the values after that dump.
+
+All arithmetic below is on exact integers unless a width is given. ``a >>> n`` is an
+arithmetic shift right, that is ``floor(a / 2^n)``, and ``a << n`` is ``a x 2^n``.
+"Signed n-bit" values are two's complement. Angles are in units of 2^-16 cycle
+(65,536 units make a full turn).
+
+Loop parameters
+~~~~~~~~~~~~~~~
+
+The 64 loop parameter bits are STG_LOOP1 in [63:32] and STG_LOOP0 in [31:0].
+
+The 64 loop parameter bits travel with each dump (the parameters in force when the dump
+was made), so a retune changes the loops from the first dump after it lands. Reserved
+bits must be written 0 and are ignored. The value 0 turns every loop and estimator off,
+so a run that starts with it writes no update and reports 0 in all record fields of this
+section.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - name
+     - meaning
+   * - [4:0]
+     - PLL_K1
+     - PLL proportional shift, 0 turns the PLL off
+   * - [9:5]
+     - PLL_K2
+     - PLL integral shift, 0 drops the integral term
+   * - [14:10]
+     - FLL_KF
+     - FLL shift, 0 turns the FLL off
+   * - [18:15]
+     - DLL_KD
+     - DLL shift, 0 turns the DLL off
+   * - [21:19]
+     - EST_LOG
+     - estimator period of 2^EST_LOG dumps, 0 turns C/N0 and both lock detectors off
+   * - [25:22]
+     - CARR_ON
+     - carrier lock threshold, unsigned Q0.4
+   * - [29:26]
+     - CARR_OFF
+     - carrier unlock threshold, unsigned Q0.4
+   * - [31:30]
+     - PLD_LOG
+     - coherent group of 2^PLD_LOG dumps for the phase lock detector
+   * - [47:32]
+     - AID_RATIO
+     - code-to-carrier ratio for carrier aiding, unsigned, ratio x 2^26, 0 turns aiding off
+   * - [53:48]
+     - CODE_ON
+     - code lock threshold in dB-Hz, 0 turns code lock off
+   * - [54]
+     - BIT_LEN
+     - bit length: 0 for 20 epochs, 1 for 10 epochs
+   * - [58:55]
+     - BS_K
+     - bit synchronization count, 0 turns bit synchronization off
+   * - [59]
+     - FLL_WIDE
+     - 1 for the four-quadrant FLL discriminator
+   * - [63:60]
+     - 
+     - reserved
+
+A loop is enabled when PLL_K1, FLL_KF or DLL_KD is non-zero. AID_RATIO alone enables
+nothing.
+
+The shifts set the loop gains relative to the NCO units, so they depend on the sample
+rate. With ``N`` samples in a code period, a phase error of one 2^-16 cycle unit moves
+the carrier word by ``2^(K-16)``, which removes a fraction ``2^K x N / 2^32`` of that
+error per epoch. For GPS at 16 MSPS (``N`` about 16,000) a PLL of about 15 Hz with FLL
+assist uses PLL_K1 = 15, PLL_K2 = 8 and FLL_KF = 10, and DLL_KD = 7 gives a DLL of about
+1 Hz. Each doubling of the sample rate takes one off every shift. A typical set adds
+EST_LOG = 5, PLD_LOG = 2, CARR_ON = 13 (0.81), CARR_OFF = 10 (0.63), AID_RATIO = 43,577
+(1.023 MHz / 1575.42 MHz), CODE_ON = 30 and BS_K = 8.
+
+Channel state
+~~~~~~~~~~~~~
+
+The loop processor keeps the following state for each channel. After a core reset no
+channel has valid state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - width
+     - contents
+   * - ``valid``
+     - 1
+     - the state belongs to a run; cleared by a core reset and by a stop dump
+   * - ``run``, ``epoch``
+     - 8, 16
+     - run number and epoch counter of the last dump taken
+   * - ``f0``, ``inc0``
+     - 32, 32
+     - carrier word (signed) and code increment of the run's initializing dump
+   * - ``nu``
+     - 48
+     - carrier frequency integrator, the carrier word in [47:16] and 16 bits of fraction;
+       it wraps modulo 2^48
+   * - ``prev_i``, ``prev_q``, ``prev_ok``
+     - 16, 16, 1
+     - reduced prompt of the last dump taken, and whether the FLL and the bit
+       synchronization may use it
+   * - ``count``, ``p_acc``, ``n_acc``
+     - 8, 39, 39
+     - dumps so far in the estimator period, prompt and noise power sums
+   * - ``gi``, ``gq``
+     - 31, 31
+     - prompt sums of the current coherent group (signed)
+   * - ``d_acc``, ``c_acc``
+     - 40, 39
+     - phase lock detector sums (``d_acc`` signed)
+   * - ``cn0``
+     - 16
+     - C/N0 estimate, dB-Hz in unsigned Q8.8
+   * - ``carr_lock``, ``code_lock``, ``bit_sync``
+     - 1, 1, 1
+     - indicators
+   * - ``hist[0..19]``
+     - 4 each
+     - bit transition histogram, saturating at 15
+   * - ``phase``, ``bit_start``
+     - 5, 5
+     - epoch phase within a bit, and the phase of a bit's first epoch after sync
+   * - ``nav_acc``
+     - 29
+     - prompt I sum of the current bit (signed)
+
+The channel's status bits in CH_STATUS (carrier lock, code lock, bit sync) are
+``carr_lock``, ``code_lock`` and ``bit_sync`` while ``valid`` is set, and 0 otherwise.
+LOCK_CHANGE is raised whenever the carrier lock or the code lock status bit of a channel
+changes, whatever the cause.
+
+Which step a dump takes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A first or partial dump initializes the channel's state and takes no tracking step.
+Every other dump takes a tracking step, which continues from the stored state when all
+of these hold:
+
+* the channel's state is valid and its ``run`` equals the dump's run number;
+* the dump's epoch counter is ``epoch + 1`` modulo 2^16, so no dump of the channel was
+  dropped in between.
+
+Otherwise the state is first initialized from the dump and the tracking step then runs on
+it. This happens when the queue dropped dumps of the channel. The loops restart, but the
+update that the correlator expects is still written.
+
+Initialization sets ``valid`` = 1, ``run`` and ``epoch`` from the dump, ``f0`` = the
+dump's carrier word, ``inc0`` = the dump's code increment, ``nu = f0 << 16`` (modulo
+2^48), ``prev_i = PI >>> 8``, ``prev_q = PQ >>> 8``, ``prev_ok`` = 0, and every other
+field 0. The record of a first or partial dump carries 0 in the carrier lock, code lock,
+bit sync, navigation bit valid, navigation bit and C/N0 fields, and no update is written.
+
+Tracking step
+~~~~~~~~~~~~~
+
+``PI``, ``PQ``, ``EI``, ``EQ``, ``LI``, ``LQ``, ``NI`` and ``NQ`` are the dump's 24-bit
+signed sums. The steps run in the order below, and each sees the state as the earlier
+steps left it.
+
+1. Reduced values, each signed 16-bit: ``ir = PI >>> 8``, ``qr = PQ >>> 8``,
+   ``inr = NI >>> 8``, ``qnr = NQ >>> 8``.
+
+2. Estimators. If EST_LOG is 0, ``count``, ``p_acc``, ``n_acc``, ``gi``, ``gq``,
+   ``d_acc``, ``c_acc``, ``cn0``, ``carr_lock`` and ``code_lock`` are set to 0 and the
+   step ends. Otherwise, with ``g = min(PLD_LOG, EST_LOG)``:
+
+   * ``p_acc += ir^2 + qr^2``, ``n_acc += inr^2 + qnr^2``, ``gi += PI``, ``gq += PQ``,
+     ``count += 1``;
+   * if ``count`` is now a multiple of 2^g, the coherent group ends:
+     ``ig = gi >>> (8 + g)`` and ``qg = gq >>> (8 + g)``, each limited to -2^15 and
+     2^15 - 1 (the limit only acts after a retune has changed PLD_LOG or EST_LOG
+     mid-group), ``d_acc += ig^2 - qg^2``,
+     ``c_acc += ig^2 + qg^2``, and ``gi = gq = 0``;
+   * if ``count >= 2^EST_LOG``, the estimator period ends with the three evaluations
+     below, and then ``count``, ``p_acc``, ``n_acc``, ``gi``, ``gq``, ``d_acc`` and
+     ``c_acc`` are set to 0.
+
+   C/N0. With ``s = p_acc - n_acc``: if ``s <= 0`` or ``n_acc = 0``, ``cn0 = 0``;
+   otherwise ``cn0 = ((LOG(s) - LOG(n_acc)) x 771) >>> 10 + 7680``, limited to 0 and
+   65,535. This is 10 log10 of the signal-to-noise power ratio per dump plus 30 dB for the
+   1 ms period, in Q8.8.
+
+   Code lock. If CODE_ON is 0, ``code_lock = 0``. Otherwise ``code_lock`` is set when
+   ``cn0 >= CODE_ON x 256`` and cleared when ``cn0 < CODE_ON x 256 - 512``, and is kept
+   in between.
+
+   Carrier lock. ``q = DIV(|d_acc|, c_acc)``, an estimate of cos 2φ in Q0.16. If
+   CARR_ON is 0, ``carr_lock = 0``. Otherwise a clear ``carr_lock`` is set when
+   ``d_acc >= 0`` and ``q >= CARR_ON x 4096``, and a set ``carr_lock`` is cleared when
+   ``d_acc < 0`` or ``q < CARR_OFF x 4096``.
+
+3. PLL discriminator: ``phi = ANGLE(PI, PQ)``, the Costas phase error atan(PQ / PI).
+
+4. FLL discriminator. If ``prev_ok`` is 0, ``omega = 0``. Otherwise
+   ``cross = prev_i x qr - prev_q x ir``, ``dot = prev_i x ir + prev_q x qr`` and
+   ``omega = ANGLE(dot, cross)``, the phase advance of the prompt since the last dump.
+   With FLL_WIDE = 1 the wide form of ANGLE is used.
+
+   The narrow form folds ``dot`` into the right half-plane, so a data bit flip between
+   the two dumps does not throw the FLL by half a cycle. Its range is a quarter cycle per
+   epoch (250 Hz for a 1 ms period). The wide form doubles the range and is meant for
+   signals without data.
+
+5. DLL discriminator: ``mE = MAG(EI, EQ)``, ``mL = MAG(LI, LQ)``,
+   ``q = DIV(|mE - mL|, mE + mL)``, and ``dq = q >>> 1`` if ``mE >= mL``, else
+   ``-(q >>> 1)``. ``dq`` is the normalized early-minus-late envelope in Q1.15. It is
+   positive when the signal is ahead of the prompt replica.
+
+6. Bit synchronization and navigation bits. ``B`` is 20, or 10 with BIT_LEN = 1. First
+   ``phase = phase + 1``, or 0 if that reaches ``B``. A transition is seen when
+   ``prev_ok`` is 1 and the sign bits of ``ir`` and ``prev_i`` differ.
+
+   If ``bit_sync`` is 0, ``carr_lock`` (after step 2) is 1, BS_K is not 0 and a
+   transition is seen, then ``hist[phase]`` is incremented (saturating at 15). If now
+   ``hist[phase] >= BS_K`` and ``2 x hist[j] < hist[phase]`` for every other ``j`` of the
+   20 bins, then ``bit_sync = 1`` and ``bit_start = phase``.
+
+   If ``bit_sync`` is 1 (including a sync reached just now), then ``nav_acc = PI`` when
+   ``phase = bit_start`` and ``nav_acc += PI`` otherwise. If the next phase (``phase +
+   1``, or 0 if that reaches ``B``) equals ``bit_start``, this dump ends a bit: its
+   record has navigation bit valid = 1 and navigation bit = 1 when ``nav_acc < 0``, else
+   0. The Costas loop leaves the sign of the data ambiguous, so firmware resolves the
+   polarity from the preamble.
+
+7. Carrier loop, on ``nu`` modulo 2^48 with ``phi`` and ``omega`` sign-extended:
+
+   * if PLL_K1 and PLL_K2 are both non-zero, ``nu += phi << PLL_K2``;
+   * if FLL_KF is non-zero, ``nu += omega << FLL_KF``;
+   * ``t = nu + (phi << PLL_K1)`` if PLL_K1 is non-zero, else ``t = nu`` (modulo 2^48);
+   * the new carrier word ``f_new`` is ``t[47:16]``, read as signed.
+
+8. Code loop. ``a = (f_new - f0) >>> 6`` limited to -2^17 and 2^17 - 1,
+   ``aid = (a x AID_RATIO) >>> 20`` and ``dll = (dq << DLL_KD) >>> 9`` if DLL_KD is
+   non-zero, else 0. The new code increment ``inc_new = inc0 + aid + dll`` is limited to
+   0x0100_0000 and 0x1FFF_FFFF, the range a commit may set.
+
+9. If a loop is enabled, the update ``{run, inc_new, f_new}`` is written to the channel's
+   update slot. Then ``prev_i = ir``, ``prev_q = qr``, ``prev_ok = 1`` and ``epoch`` takes
+   the dump's epoch counter.
+
+The record of a tracking dump carries ``carr_lock``, ``code_lock``, ``bit_sync`` and
+``cn0`` as they stand after these steps, and the navigation bit of step 6.
+
+A stop dump takes its step like any other and then clears ``valid``, so the channel's
+status bits read 0 after its record. Its update, if any, is written and then discarded by
+the correlator because the stop lands at that epoch.
+
+ANGLE and MAG
+~~~~~~~~~~~~~
+
+Both come from one vectoring CORDIC on a vector ``(x0, y0)``. If ``x0 = y0 = 0`` the
+angle and the magnitude are 0. Otherwise the vector is first moved into the right
+half-plane: if ``x0 < 0`` then ``x = -x0``, ``y = -y0``, else ``x = x0``, ``y = y0``. The
+angle accumulator ``z`` starts at 0, except in the wide form with ``x0 < 0``, where it
+starts at 0x8000. Then for ``i = 0`` to 13, with all three updated from the old values:
+
+* if ``y >= 0``: ``x += y >>> i``, ``y -= x >>> i``, ``z += A[i]``;
+* if ``y < 0``: ``x -= y >>> i``, ``y += x >>> i``, ``z -= A[i]``.
+
+``z`` is kept modulo 2^16. ANGLE is the final ``z`` read as signed 16-bit, and MAG is
+the final ``x``, which is about 1.6468 times the length of the vector. The table is
+``A[i] = round(2^16 atan(2^-i) / 2π)``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+   * - A[i]
+     - 8192
+     - 4836
+     - 2555
+     - 1297
+     - 651
+     - 326
+     - 163
+     - 81
+     - 41
+     - 20
+     - 10
+     - 5
+     - 3
+     - 1
+
+For example, ANGLE(3 x 2^20, 4 x 2^20) = 9,673 (53.13 degrees) and its MAG is
+8,633,766; ANGLE(-3 x 2^20, 4 x 2^20) = -9,673 in the narrow form and 23,095 in the wide
+form.
+
+DIV
+~~~
+
+``DIV(n, d)`` with ``0 <= n <= d`` is a restoring division that returns 16 quotient bits.
+If ``d = 0`` it returns 0. Otherwise ``r = n`` and ``q = 0``, and 16 times:
+``r = 2r``, ``q = 2q``, and if ``r >= d`` then ``r -= d`` and ``q += 1``. The result is
+``q``, which is ``floor(n x 2^16 / d)`` for ``n < d`` and 65,535 for ``n = d``. For
+example DIV(1, 3) = 21,845.
+
+LOG
+~~~
+
+``LOG(x)`` for ``x >= 1`` is ``log2(x)`` in units of 2^-10. With ``e`` the position of the
+leading one of ``x`` (``2^e <= x < 2^(e+1)``) and ``f`` the six bits below it,
+``f = (x << 6 >>> e) - 64``, ``LOG(x) = 1024 e + T[f]`` with
+``T[f] = round(1024 log2(1 + f / 64))``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - f
+     - T[f] to T[f+7]
+   * - 0
+     - 0, 23, 45, 68, 90, 111, 132, 153
+   * - 8
+     - 174, 194, 214, 234, 254, 273, 292, 311
+   * - 16
+     - 330, 348, 366, 384, 402, 419, 436, 454
+   * - 24
+     - 470, 487, 504, 520, 536, 552, 568, 584
+   * - 32
+     - 599, 614, 629, 644, 659, 674, 689, 703
+   * - 40
+     - 717, 731, 745, 759, 773, 787, 800, 813
+   * - 48
+     - 827, 840, 853, 866, 879, 891, 904, 916
+   * - 56
+     - 929, 941, 953, 965, 977, 989, 1001, 1012
+
+For example LOG(100) = 6 x 1024 + T[36] = 6,803, and with ``p_acc = 4 x 2^25`` and
+``n_acc = 2^25`` the C/N0 is ``((LOG(3 x 2^25) - LOG(2^25)) x 771) >>> 10 + 7680`` =
+8,902 (34.77 dB-Hz).
+
+Timing
+~~~~~~
+
+The loop processor takes at most 300 core cycles per dump, record included. The update
+of a dump is written before the record's last beat and never while the correlator has
+the channel in flight.
 
 Interrupts
 ----------
