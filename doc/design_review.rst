@@ -1,0 +1,120 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and
+the plan, and a second time later from the same two documents. Each row gives the
+failing case they showed, its severity, the fix now in the design, and the test or run
+that covers it. Test names are those of ``dv/tests/cases/regression.list`` and
+``dv/tests/cases/units.list``; the README's known-issues list says which of them do not
+pass yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - Commit A is pending. The correlator reads the slot, commit B writes it a cycle later and sets pending a cycle after that, and the correlator then clears pending. A lands and B is lost although its response returned.
+     - high
+     - Pending clears only if the landed sequence number equals the recorded one. A commit is decided in one cycle that never falls inside the channel's slot, and the shadow write, pending flag and sequence number change together in that cycle.
+     - ``commit_after_slot``, ``two_writes_one_epoch``
+   * - DR-2
+     - A reconfigure jumps to chip 1,022.95 at 16 MSPS. The wrap falls two lanes later in the same block and needs three sums from a two-sum slot; the short dump drives the loops.
+     - high
+     - A jump to chip L-1 is refused. The first dump of every run and every dump that began at a start or jump is flagged and produces no loop update.
+     - ``jump_last_chips``
+   * - DR-3
+     - A start 5 ms ahead is replaced by a reconfigure, and the channel never starts. A stop followed by a reconfigure loses the stop.
+     - high
+     - The merge table of the interface specification fixes the outcome of every pair of pending and new commit kinds.
+     - ``merge_table``
+   * - DR-4
+     - ``T_L`` or ``T_start`` falls in a dropped span and waits forever. Channels lag after an overflow with one dump flagged. After a sample reset a handoff uses too short an elapsed time.
+     - high
+     - Sample-count operations match the first block whose last sample is at or after T and are late before it. A sticky per-channel sample-loss flag lasts until the next start or reconfigure. An era counter advances at every gap of unknown length, and a handoff across eras is refused.
+     - ``late_in_gap``, ``sample_overflow``, ``reset_sample_alone``
+   * - DR-5
+     - After a core reset a loop update slot still holds an update of generation 1, which the repeated bring-up accepts.
+     - high
+     - Every validity bit of a RAM word lives in reset flops.
+     - ``core_reset_rebring``
+   * - DR-6
+     - The latch is armed partway through the pass that holds ``T_L``, and one latch mixes two sample counts.
+     - high
+     - The arm is sampled at pass start, entries carry the latch sequence number, and a start is judged at the channel's own slot.
+     - ``latch_mid_pass``, ``latch_common``, ``start_replace_race``
+   * - DR-7
+     - After every start and reconfigure no update is due, so a rule of "an update at every next epoch" raises LOOP_LATE in ordinary operation.
+     - medium
+     - An update is expected at epoch k+1 only after a full, non-first dump of the current run that reached the dump queue with a loop enabled.
+     - ``loop_late_silent``, ``corr_loop_late``
+   * - DR-8
+     - Narrowing the PLL bandwidth of a locked channel needs a reconfigure, which loses lock and bit sync.
+     - medium
+     - The retune commit swaps only the loop parameters at the epoch.
+     - ``merge_table`` (landing of a retune); lock and bit-sync continuity need the loops
+   * - DR-9
+     - The cold-search budget left out the 10 ms capture, and the fine stage serialized 21,000 cycles per code on the forward engine.
+     - high
+     - The ring captures continuously while idle, the figure is counted from a request with the ring valid and the capture time is reported beside it, and only the fine stage's 256-point frame uses the forward engine.
+     - ``acq_cold_search``
+   * - DR-10
+     - Per-frame block floating point cannot work in a streaming FFT, and fixed halving loses about 66 dB.
+     - high
+     - Exponents are set before the frames, one per search and one per code, with per-stage shifts, 20-bit words and a sticky saturation flag.
+     - ``fft_unit`` (SQNR at the weakest and strongest levels), ``acq_detection_42dbhz``
+   * - DR-11
+     - 256 commits within an epoch wrap an 8-bit generation, so a stale update passes.
+     - medium
+     - The generation advances at landings only, at most once per epoch; the commit sequence number is separate.
+     - ``commits_300``
+   * - DR-12
+     - Two 32-bit adds per stage, or a multiply followed by an add, miss 2.5 ns.
+     - medium
+     - About 1.8 ns of logic per stage, multiplier outputs registered before any add.
+     - ``make synth``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SR-1
+     - A new start or stop for a channel is accepted against its pending start, and the old start lands while the scheduler is still preparing the new one. The scheduler then sets a pending start on an active channel, or answers OKAY to a cancel of a start that already ran.
+     - high
+     - The merge table is evaluated in the commit's decision cycle, which never falls inside the channel's slot. A start that has landed by then makes a new start SLVERR and a stop a stop of the active channel.
+     - ``start_replace_race``
+   * - SR-2
+     - A start pending across a sample reset begins at the wrong code phase, without a flag, because ``T_start`` was given in the old era's count.
+     - high
+     - The era is stored with each pending start and compared at the channel's slot; a mismatch drops the start with START_LATE.
+     - ``start_across_sample_reset``
+   * - SR-3
+     - Queued searches read the IF and the code table live, so a later register write changes a search already queued.
+     - medium
+     - Each request captures its settings when pushed, and a write to a code-table entry that a running or queued request uses gets SLVERR.
+     - ``acq_code_table_in_use``
+   * - SR-4
+     - ABORT waits for a frame boundary, which never comes while the search waits for the ring or for result-queue space.
+     - medium
+     - ABORT ends such a wait at once and completes the request as aborted through status and ACQ_DONE, with no result entry.
+     - ``acq_abort_waiting``, ``acq_abort_queued``
+   * - SR-5
+     - A saturated drop count is taken as exact, so the sample count stays behind for good and a handoff is accepted across the loss.
+     - high
+     - The drop count is 16 bits, and a saturated count is treated as a gap of unknown length: the era advances and nothing is added to the count.
+     - ``overflow_saturated``, ``sp_unit``
