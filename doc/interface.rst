@@ -68,7 +68,8 @@ in reset. During a core reset ``s_axil_awready``, ``s_axil_wready``, ``s_axil_ar
 arriving while either domain is in reset are dropped and not counted.
 
 A core reset alone clears every register, flag, queue and channel of the core domain. The
-sample FIFO is held empty. The sample count restarts at zero with the first block that
+sample FIFO is held empty and a partly packed block is discarded. A sample reset that is
+asserted while the core is in reset is part of the core reset and makes no gap. The sample count restarts at zero with the first block that
 reaches the core after the reset, and that block is not marked as following a gap. The
 era restarts at 0.
 
@@ -99,8 +100,9 @@ nothing added to the count).
 At a gap every active channel gets a sticky sample-loss flag. The channel's NCOs did not
 advance over the dropped samples. The flag marks all its dumps and latch entries until
 the channel's next start or reconfigure lands. The SAMPLE_OVERFLOW interrupt bit is set
-at every gap. SAMPLE_DROPS counts the blocks dropped since core reset (saturating at
-2^32-1).
+at every gap. SAMPLE_DROPS counts the dropped blocks whose number reached the core since
+core reset (saturating at 2^32-1). A gap of unknown length adds nothing to it, because
+the number lost is not known; the era and SAMPLE_OVERFLOW mark such a gap.
 
 The era is a 4-bit counter, 0 after core reset and advanced by each gap of unknown
 length. Acquisition results carry the era of their snapshot. A start-with-handoff commit
@@ -403,7 +405,8 @@ if a pending start is taken by the correlator while a new start or stop for that
 is being prepared, the new commit is judged against the now active channel: a new start
 gets SLVERR, a new stop is accepted as a stop of the active channel.
 
-An accepted commit that writes an entry takes the channel's next 8-bit commit sequence
+A stop that cancels a pending start writes no entry and takes no sequence number. An
+accepted commit that writes an entry takes the channel's next 8-bit commit sequence
 number (the first after reset is 1), writes the entry and sets the channel's pending flag
 in its decision cycle. A commit that replaces a pending one overwrites it, and the
 replaced one never lands: its sequence number is skipped in the dumps.

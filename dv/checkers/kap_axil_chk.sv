@@ -119,8 +119,10 @@ module kap_axil_chk (
   end
 
   // Reset
+  // From the second edge of a reset: a flop whose reset is already low at time zero
+  // clears only at an edge in simulation
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !(s_axil_awready || s_axil_wready || s_axil_arready ||
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !(s_axil_awready || s_axil_wready || s_axil_arready ||
                                                s_axil_bvalid || s_axil_rvalid))
   else $error("AXI ready or valid high in reset");
 
@@ -233,8 +235,10 @@ module kap_host_regs_chk (
     end
   end
 
+  // From the second edge of a reset: a flop whose reset is already low at time zero
+  // clears only at an edge in simulation
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !(host_commit_valid || irq))
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !(host_commit_valid || irq))
   else $error("commit or irq high in reset");
 
   a_one_commit :
@@ -286,8 +290,10 @@ module kap_host_acq_chk (
     end
   end
 
+  // From the second edge of a reset: a flop whose reset is already low at time zero
+  // clears only at an edge in simulation
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !host_acq_req)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !host_acq_req)
   else $error("acquisition request high in reset");
 
   a_one_acq :

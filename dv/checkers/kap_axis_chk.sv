@@ -55,8 +55,10 @@ module kap_axis_chk #(
     end
   end
 
+  // From the second edge of a reset: a flop whose reset is already low at time zero
+  // clears only at an edge in simulation
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !tvalid)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !tvalid)
   else $error("tvalid high in reset");
 
   a_known :
