@@ -1,0 +1,15 @@
+# Reference model self-test: make -C dv/model selftest
+
+BUILD ?= ../../build
+CC ?= cc
+CFLAGS ?= -std=c11 -O2 -Wall -Wextra
+SOURCES := kap_rng.c kap_code.c kap_ifgen.c kap_track.c kap_loop_model.c kap_check.c
+
+.PHONY: selftest
+
+selftest: $(BUILD)/model/kap_selftest
+	$(BUILD)/model/kap_selftest
+
+$(BUILD)/model/kap_selftest: kap_selftest.c $(SOURCES) kap_model.h kap_loop_model.h ../../sw/kap_regs.h
+	mkdir -p $(dir $@)
+	$(CC) $(CFLAGS) -I../../sw -o $@ kap_selftest.c $(SOURCES) -lm

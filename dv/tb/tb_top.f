@@ -1,0 +1,28 @@
+-f rtl/kap_bbp.f
+dv/checkers/kap_fifo_chk.sv
+dv/checkers/kap_async_fifo_chk.sv
+dv/checkers/kap_sp_chk.sv
+dv/checkers/kap_cgen_chk.sv
+dv/checkers/kap_corr_chk.sv
+dv/checkers/kap_loop_chk.sv
+dv/checkers/kap_axil_chk.sv
+dv/checkers/kap_axis_chk.sv
+dv/checkers/kap_top_chk.sv
+dv/checkers/kap_binds_common.sv
+dv/checkers/kap_binds_sp.sv
+dv/checkers/kap_binds_cgen.sv
+dv/checkers/kap_binds_corr.sv
+dv/checkers/kap_binds_loop.sv
+dv/checkers/kap_binds_host.sv
+dv/checkers/kap_binds_top.sv
++incdir+dv/tb
+dv/tb/kap_tb_if.sv
+dv/tb/kap_tb_pkg.sv
+dv/tb/tb_top.sv
+dv/model/kap_rng.c
+dv/model/kap_code.c
+dv/model/kap_ifgen.c
+dv/model/kap_track.c
+dv/model/kap_loop_model.c
+dv/model/kap_check.c
+dv/model/kap_dpi.c

@@ -1,0 +1,2 @@
+-f dv/tb/tb_top.f
+-GCHANNELS=16
