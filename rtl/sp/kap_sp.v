@@ -129,14 +129,20 @@ module kap_sp (
   reg gap_s1;
   reg gap_unknown_s1;
   reg [SP_DROP_W-1:0] drop_s1;
-  reg [SP_STEP_W-1:0] skip_s1;
-  reg [SP_STEP_W-1:0] step_s1;
+  reg [SP_COUNT_LOW_W-1:0] first_low_s1;
+  reg [SP_COUNT_HIGH_W-1:0] first_high_s1;
+  reg first_carry_s1;
+  reg [SP_COUNT_LOW_W-1:0] next_low_s1;
+  reg [SP_COUNT_HIGH_W-1:0] next_high_s1;
+  reg next_carry_s1;
 
   wire [SP_DROP_W-1:0] entry_drop = fifo_entry[SP_ENTRY_DROP_LSB+:SP_DROP_W];
   wire entry_first = !block_seen;
   wire entry_unknown = !entry_first && (entry_drop == SP_DROP_UNKNOWN);
   wire entry_known = !entry_first && !entry_unknown && (entry_drop != {SP_DROP_W{1'b0}});
   wire [SP_DROP_W-1:0] entry_drop_known = entry_known ? entry_drop : {SP_DROP_W{1'b0}};
+  wire [SP_STEP_W-1:0] entry_skip = {1'b0, entry_drop_known, {SP_LANE_W{1'b0}}};
+  wire [SP_STEP_W-1:0] entry_step = {({1'b0, entry_drop_known} + 1'b1), {SP_LANE_W{1'b0}}};
 
   // Head: the block on the bus
   reg corr_pending;
@@ -147,7 +153,6 @@ module kap_sp (
   reg head_gap_unknown;
   reg [SP_ERA_W-1:0] head_era;
   reg [SP_DROP_W-1:0] head_drop;
-  reg [SP_COUNT_W-1:0] tag_count;
   reg [SP_ERA_W-1:0] tag_era;
 
   wire corr_take = corr_pending && corr_blk_ready;
@@ -159,6 +164,15 @@ module kap_sp (
 
   assign fifo_read = !fifo_empty && (!valid_s1 || head_load);
 
+  // Tag counts. Stage 1 keeps the first count of its block and the count
+  // after it as low and high parts, with the carry still owed to the high
+  // part, so that a FIFO word meets only an add as wide as a step. The count
+  // after the block is the base for the next word, because a read finds
+  // stage 1 empty or leaving.
+  wire [SP_COUNT_HIGH_W-1:0] base_high = next_high_s1 + next_carry_s1;
+  wire [SP_COUNT_LOW_W:0] entry_first_low = {1'b0, next_low_s1} + {1'b0, entry_skip};
+  wire [SP_COUNT_LOW_W:0] entry_next_low = {1'b0, next_low_s1} + {1'b0, entry_step};
+
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       valid_s1       <= 1'b0;
@@ -167,8 +181,12 @@ module kap_sp (
       gap_s1         <= 1'b0;
       gap_unknown_s1 <= 1'b0;
       drop_s1        <= {SP_DROP_W{1'b0}};
-      skip_s1        <= {SP_STEP_W{1'b0}};
-      step_s1        <= {SP_STEP_W{1'b0}};
+      first_low_s1   <= {SP_COUNT_LOW_W{1'b0}};
+      first_high_s1  <= {SP_COUNT_HIGH_W{1'b0}};
+      first_carry_s1 <= 1'b0;
+      next_low_s1    <= {SP_COUNT_LOW_W{1'b0}};
+      next_high_s1   <= {SP_COUNT_HIGH_W{1'b0}};
+      next_carry_s1  <= 1'b0;
     end else if (fifo_read) begin
       valid_s1       <= 1'b1;
       block_seen     <= 1'b1;
@@ -176,8 +194,12 @@ module kap_sp (
       gap_s1         <= entry_known || entry_unknown;
       gap_unknown_s1 <= entry_unknown;
       drop_s1        <= entry_drop_known;
-      skip_s1        <= {1'b0, entry_drop_known, {SP_LANE_W{1'b0}}};
-      step_s1        <= {({1'b0, entry_drop_known} + 1'b1), {SP_LANE_W{1'b0}}};
+      first_low_s1   <= entry_first_low[SP_COUNT_LOW_W-1:0];
+      first_high_s1  <= base_high;
+      first_carry_s1 <= entry_first_low[SP_COUNT_LOW_W];
+      next_low_s1    <= entry_next_low[SP_COUNT_LOW_W-1:0];
+      next_high_s1   <= base_high;
+      next_carry_s1  <= entry_next_low[SP_COUNT_LOW_W];
     end else if (head_load) begin
       valid_s1 <= 1'b0;
     end
@@ -192,16 +214,14 @@ module kap_sp (
       head_gap_unknown <= 1'b0;
       head_era         <= {SP_ERA_W{1'b0}};
       head_drop        <= {SP_DROP_W{1'b0}};
-      tag_count        <= {SP_COUNT_W{1'b0}};
       tag_era          <= {SP_ERA_W{1'b0}};
     end else if (head_load) begin
       head_data        <= data_s1;
-      head_count       <= tag_count + {{(SP_COUNT_W - SP_STEP_W) {1'b0}}, skip_s1};
+      head_count       <= {first_high_s1 + first_carry_s1, first_low_s1};
       head_gap         <= gap_s1;
       head_gap_unknown <= gap_unknown_s1;
       head_era         <= tag_era_next;
       head_drop        <= drop_s1;
-      tag_count        <= tag_count + {{(SP_COUNT_W - SP_STEP_W) {1'b0}}, step_s1};
       tag_era          <= tag_era_next;
     end
   end

@@ -14,6 +14,10 @@ localparam SP_DROP_TOTAL_W = 32;
 // Count step of one block with its drop count: (drop + 1) * 8
 localparam SP_STEP_W = SP_DROP_W + 1 + SP_LANE_W;
 
+// Tag counts in stage 1: a low part as wide as a step, the rest above it
+localparam SP_COUNT_LOW_W = SP_STEP_W;
+localparam SP_COUNT_HIGH_W = SP_COUNT_W - SP_COUNT_LOW_W;
+
 // Sample FIFO
 localparam SP_FIFO_DEPTH = 8;
 localparam SP_FIFO_ADDR_W = 3;

@@ -380,6 +380,23 @@ module tb_sp;
     valid_percent = saved;
   endtask
 
+  // Known gaps of 60,000 blocks until the tag count has passed 2^20, so that
+  // the count carries out of its low part
+  task automatic long_gaps();
+    int unsigned saved = valid_percent;
+    valid_percent = 100;
+    while (last_count < 64'd1 << 20) begin
+      samples_on = 1'b1;
+      corr_stall = 1'b1;
+      acq_stall  = 1'b1;
+      wait_samples(8 * 60000);
+      corr_stall = 1'b0;
+      acq_stall  = 1'b0;
+      wait_samples(400);
+    end
+    valid_percent = saved;
+  endtask
+
   task automatic run_suite(input string name);
     // Random traffic
     traffic(2000);
@@ -472,7 +489,15 @@ module tb_sp;
     core_half_ps   = 1563;
     run_suite("32/320");
 
+    // Long known gaps. The consumers are stalled, so the rate ratio does not
+    // matter and a 100 MHz sample clock keeps the phase short.
+    sample_half_ps = 5000;
+    long_gaps();
+    drain_and_check("long gaps");
+    if (last_count < 64'd1 << 20) fail($sformatf("long gaps: count %0d below 2^20", last_count));
+
     // Drop counter saturation at the lowest ratio
+    sample_half_ps = 15625;
     saturate_drops();
     drain_and_check("saturated drops");
 
@@ -486,7 +511,7 @@ module tb_sp;
 
   // Watchdog
   initial begin
-    #(64'd40_000_000_000);
+    #(64'd80_000_000_000);
     $error("tb_sp: FAIL, watchdog time-out");
     $finish;
   end
