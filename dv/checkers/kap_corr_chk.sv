@@ -9,6 +9,9 @@ module kap_corr_chk #(
     accept,
     busy,
     last_issue,
+    corr_blk_ready,
+    word_rd_en,
+    word_rd_ch,
     valid_s0,
     ch_s0,
     valid_pipe,
@@ -34,12 +37,16 @@ module kap_corr_chk #(
 
   localparam int PassLen = (CHANNELS > CORR_PIPE_DEPTH) ? CHANNELS : CORR_PIPE_DEPTH;
   localparam int PassBudget = (CHANNELS + 8 > CORR_PIPE_DEPTH) ? CHANNELS + 8 : CORR_PIPE_DEPTH;
+  localparam int WordWriteStage = 4;
 
   input logic clk_core;
   input logic rst_core_n;
   input logic accept;
   input logic busy;
   input logic last_issue;
+  input logic corr_blk_ready;
+  input logic word_rd_en;
+  input logic [KAP_CH_W-1:0] word_rd_ch;
   input logic valid_s0;
   input logic [KAP_CH_W-1:0] ch_s0;
   input logic [CORR_PIPE_DEPTH-1:1] valid_pipe;
@@ -88,6 +95,17 @@ module kap_corr_chk #(
     return 1'b0;
   endfunction
 
+  // A channel in stages 1 to 4 still has its word to write back. A read in the
+  // cycle of that write would return the old word.
+  function automatic bit word_pending(input logic [KAP_CH_W-1:0] ch,
+                                      input logic [CORR_PIPE_DEPTH-1:1] valid,
+                                      input logic [(CORR_PIPE_DEPTH-1)*KAP_CH_W-1:0] chs);
+    for (int stage = 1; stage <= WordWriteStage; stage++) begin
+      if (valid[stage] && chs[(stage-1)*KAP_CH_W+:KAP_CH_W] == ch) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit in_flight(input logic [KAP_CH_W-1:0] ch,
                                    input logic [KAP_INFLIGHT-1:0] valid,
                                    input logic [KAP_INFLIGHT*KAP_CH_W-1:0] chs);
@@ -111,6 +129,11 @@ module kap_corr_chk #(
   assert property (@(posedge clk_core) disable iff (!rst_core_n) accept |-> ##PassLen last_issue)
   else $error("kap_corr: pass did not end %0d cycles after its block", PassLen);
 
+  a_ready_flop :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      corr_blk_ready == (!busy || last_issue))
+  else $error("kap_corr: block ready out of step with the pass");
+
   a_slot_channel :
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
       valid_s0 |-> ch_s0 < CHANNELS && ch_s0 == issued)
@@ -122,6 +145,20 @@ module kap_corr_chk #(
       ch_s0, valid_pipe, ch_pipe
   ))
   else $error("kap_corr: channel %0d read before its write-back", ch_s0);
+
+  a_word_read_ahead :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) ##1 valid_s0 == $past(
+      word_rd_en
+  ) && (!valid_s0 || ch_s0 == $past(
+      word_rd_ch
+  )))
+  else $error("kap_corr: word read a cycle ahead does not match slot %0d", $sampled(ch_s0));
+
+  a_word_read_after_write_back :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) word_rd_en |-> !word_pending(
+      word_rd_ch, valid_pipe, ch_pipe
+  ))
+  else $error("kap_corr: word of channel %0d read before its write-back", $sampled(word_rd_ch));
 
   a_update_not_in_flight :
   assert property (@(posedge clk_core) disable iff (!rst_core_n) loop_upd_wr |-> !in_flight(

@@ -1,9 +1,9 @@
 // Correlator bank. Each block from the sample port starts a pass that issues
 // one channel slot per cycle; a slot reads the channel word, the shadow entry
 // and the update slot, and ten pipeline stages later every state it touched is
-// written back. The next block is taken in the last issue cycle of a pass, and
-// a pass is padded to the pipeline depth so that no channel is read before its
-// own write-back.
+// written back. The channel word is read a cycle before its slot issues. The
+// next block is taken in the last issue cycle of a pass, and a pass is padded
+// to the pipeline depth so that no channel is read before its own write-back.
 module kap_corr #(
     parameter CHANNELS    = 64,
     parameter HAS_GLONASS = 1
@@ -106,6 +106,7 @@ module kap_corr #(
   // Pass control
   reg busy;
   reg [CORR_SLOT_W-1:0] slot;
+  reg ready;
   reg issue_buffer;
   reg fill_buffer;
   wire last_issue;
@@ -114,28 +115,47 @@ module kap_corr #(
   wire [KAP_CH_W-1:0] ch_s0;
 
   assign last_issue = busy && (slot == PASS_LAST);
-  assign corr_blk_ready = !busy || last_issue;
-  assign accept = sp_blk_corr_valid && corr_blk_ready;
+  assign accept = sp_blk_corr_valid && ready;
   assign valid_s0 = busy && (slot < SLOT_CHANNELS);
   assign ch_s0 = slot[KAP_CH_W-1:0];
 
+  // The ready output comes straight from a flop because the sample port
+  // loads its next block on it. The flop holds what !busy || last_issue
+  // will be in the next cycle, so blocks are taken in the same cycles as
+  // with a decoded ready.
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       busy <= 1'b0;
       slot <= {CORR_SLOT_W{1'b0}};
+      ready <= 1'b1;
       issue_buffer <= 1'b0;
       fill_buffer <= 1'b0;
     end else if (accept) begin
       busy <= 1'b1;
       slot <= {CORR_SLOT_W{1'b0}};
+      ready <= (PASS_LAST == {CORR_SLOT_W{1'b0}});
       issue_buffer <= fill_buffer;
       fill_buffer <= !fill_buffer;
     end else if (last_issue) begin
-      busy <= 1'b0;
+      busy  <= 1'b0;
+      ready <= 1'b1;
     end else if (busy) begin
-      slot <= slot + 1'b1;
+      slot  <= slot + 1'b1;
+      ready <= (slot == PASS_LAST - 1'b1);
     end
   end
+
+  assign corr_blk_ready = ready;
+
+  // Word reads run one cycle ahead of the slot so that the word leaves a flop
+  // in stage 1. The word of a channel is written back in stage 4, at least
+  // five cycles before the next pass reads it again.
+  wire word_rd_en;
+  wire [KAP_CH_W-1:0] word_rd_ch;
+  wire [CORR_SLOT_W-1:0] slot_after = slot + 1'b1;
+
+  assign word_rd_en = accept || (busy && (slot_after < SLOT_CHANNELS));
+  assign word_rd_ch = accept ? {KAP_CH_W{1'b0}} : slot_after[KAP_CH_W-1:0];
 
   // Block buffers. A pass reads its block until its last slot leaves stage 6,
   // which is before the block after next can overwrite it.
@@ -287,7 +307,8 @@ module kap_corr #(
   end
 
   // RAMs: channel words, open sums and loop update slots
-  wire [CW_W-1:0] word_s1;
+  wire [CW_W-1:0] word_s0;
+  reg [CW_W-1:0] word_s1;
   wire [CW_W-1:0] word_next_s4;
   wire [CORR_SUMS_W-1:0] sums_s8;
   wire [CORR_SUMS_W-1:0] sums_close_s9;
@@ -303,10 +324,14 @@ module kap_corr #(
       .wr_en  (valid_s4),
       .wr_addr(ch_s4),
       .wr_data(word_next_s4),
-      .rd_en  (valid_s0),
-      .rd_addr(ch_s0),
-      .rd_data(word_s1)
+      .rd_en  (word_rd_en),
+      .rd_addr(word_rd_ch),
+      .rd_data(word_s0)
   );
+
+  always @(posedge clk_core) begin
+    word_s1 <= word_s0;
+  end
 
   kap_ram_1r1w #(
       .WIDTH (CORR_SUMS_W),
@@ -361,6 +386,8 @@ module kap_corr #(
   wire due_s3;
   wire start_at_last_s3;
   wire [CORR_LANE_W-1:0] event_lane_s3;
+  wire [CORR_POINTS*CORR_PICK_W-1:0] step_pick_s3;
+  wire [CORR_POINTS-1:0] after_event_s3;
   wire [KAP_CHIP_W-1:0] chip_base_s3;
   wire [KAP_CHIP_W-1:0] len_old_s3;
   wire [KAP_CHIP_W-1:0] len_new_s3;
@@ -415,6 +442,8 @@ module kap_corr #(
       .due_s3          (due_s3),
       .start_at_last_s3(start_at_last_s3),
       .event_lane_s3   (event_lane_s3),
+      .step_pick_s3    (step_pick_s3),
+      .after_event_s3  (after_event_s3),
       .chip_base_s3    (chip_base_s3),
       .len_old_s3      (len_old_s3),
       .len_new_s3      (len_new_s3),
@@ -437,7 +466,8 @@ module kap_corr #(
 
   kap_corr_phase u_phase (
       .clk_core      (clk_core),
-      .event_lane_s3 (event_lane_s3),
+      .step_pick_s3  (step_pick_s3),
+      .after_event_s3(after_event_s3),
       .code_change_s3(code_change_s3),
       .rbase_s3      (rbase_s3),
       .theta_event_s3(theta_event_s3),

@@ -1,8 +1,8 @@
-// Front of the slot pipeline. Stage 1 takes the channel word, the shadow entry
-// and the update slot as they leave the RAMs and advances the old NCO words to
-// every lane point of the block. Stage 2 finds the epoch lane and decides the
-// start, the landing and the loop update, and picks the base phases from which
-// the lanes after the event run under the new words.
+// Front of the slot pipeline. Stage 1 takes the channel word from its flop and
+// the shadow entry and the update slot as they leave the RAMs, and advances the
+// old NCO words to every lane point of the block. Stage 2 finds the epoch lane
+// and decides the start, the landing and the loop update, and picks the base
+// phases from which the lanes after the event run under the new words.
 module kap_corr_front #(
     parameter HAS_GLONASS = 1
 ) (
@@ -43,6 +43,8 @@ module kap_corr_front #(
     due_s3,
     start_at_last_s3,
     event_lane_s3,
+    step_pick_s3,
+    after_event_s3,
     chip_base_s3,
     len_old_s3,
     len_new_s3,
@@ -98,6 +100,8 @@ module kap_corr_front #(
   output reg due_s3;
   output reg start_at_last_s3;
   output reg [CORR_LANE_W-1:0] event_lane_s3;
+  output reg [CORR_POINTS*CORR_PICK_W-1:0] step_pick_s3;
+  output reg [CORR_POINTS-1:0] after_event_s3;
   output reg [KAP_CHIP_W-1:0] chip_base_s3;
   output reg [KAP_CHIP_W-1:0] len_old_s3;
   output reg [KAP_CHIP_W-1:0] len_new_s3;
@@ -116,6 +120,40 @@ module kap_corr_front #(
     input mode;
     begin
       code_length = ((HAS_GLONASS != 0) && mode) ? KAP_LEN_GLO : KAP_LEN_GOLD;
+    end
+  endfunction
+
+  // Operand picks of kap_corr_step for a lane count. Seven steps are eight
+  // less one, the negation taken as ones' complement and carry. Counts over 8
+  // pick nothing.
+  function [CORR_PICK_W-1:0] step_pick;
+    input [CORR_LANE_W-1:0] count;
+    begin
+      step_pick = {CORR_PICK_W{1'b0}};
+      case (count)
+        4'd1:    step_pick[CORR_PICK_FIRST_LSB] = 1'b1;
+        4'd2:    step_pick[CORR_PICK_FIRST_LSB+1] = 1'b1;
+        4'd3: begin
+          step_pick[CORR_PICK_FIRST_LSB+1] = 1'b1;
+          step_pick[CORR_PICK_SECOND_LSB]  = 1'b1;
+        end
+        4'd4:    step_pick[CORR_PICK_FIRST_LSB+2] = 1'b1;
+        4'd5: begin
+          step_pick[CORR_PICK_FIRST_LSB+2] = 1'b1;
+          step_pick[CORR_PICK_SECOND_LSB]  = 1'b1;
+        end
+        4'd6: begin
+          step_pick[CORR_PICK_FIRST_LSB+2]  = 1'b1;
+          step_pick[CORR_PICK_SECOND_LSB+1] = 1'b1;
+        end
+        4'd7: begin
+          step_pick[CORR_PICK_FIRST_LSB+3] = 1'b1;
+          step_pick[CORR_PICK_NOT_BIT]     = 1'b1;
+          step_pick[CORR_PICK_CARRY_BIT]   = 1'b1;
+        end
+        4'd8:    step_pick[CORR_PICK_FIRST_LSB+3] = 1'b1;
+        default: ;
+      endcase
     end
   endfunction
 
@@ -205,19 +243,19 @@ module kap_corr_front #(
       kap_corr_step #(
           .WIDTH(CORR_PHASE_W)
       ) u_code (
-          .base ({{(CORR_PHASE_W - CORR_FRAC_W) {1'b0}}, frac_s1}),
-          .step ({{(CORR_PHASE_W - CORR_WORD_W) {1'b0}}, inc_s1}),
-          .count(lane[3:0]),
-          .sum  (phase_old_s1[lane*CORR_PHASE_W+:CORR_PHASE_W])
+          .base({{(CORR_PHASE_W - CORR_FRAC_W) {1'b0}}, frac_s1}),
+          .step({{(CORR_PHASE_W - CORR_WORD_W) {1'b0}}, inc_s1}),
+          .pick(step_pick(lane[CORR_LANE_W-1:0])),
+          .sum (phase_old_s1[lane*CORR_PHASE_W+:CORR_PHASE_W])
       );
 
       kap_corr_step #(
           .WIDTH(CORR_THETA_W)
       ) u_carrier (
-          .base (theta_s1),
-          .step ({{(CORR_THETA_W - CORR_WORD_W) {freq_s1[CORR_WORD_W-1]}}, freq_s1}),
-          .count(lane[3:0]),
-          .sum  (theta_old_s1[lane*CORR_THETA_W+:CORR_THETA_W])
+          .base(theta_s1),
+          .step({{(CORR_THETA_W - CORR_WORD_W) {freq_s1[CORR_WORD_W-1]}}, freq_s1}),
+          .pick(step_pick(lane[CORR_LANE_W-1:0])),
+          .sum (theta_old_s1[lane*CORR_THETA_W+:CORR_THETA_W])
       );
     end
   endgenerate
@@ -355,6 +393,27 @@ module kap_corr_front #(
   assign jump_s2 = land_reconf_s2 && jump_staged_s2;
   assign load_staged_s2 = start_s2 || jump_s2;
   assign event_lane_s2 = start_s2 ? {1'b0, start_lane_s2} : epoch_s2 ? epoch_lane_s2 : CORR_NO_LANE;
+
+  // Stage 2: step picks of each lane point, counted from the event lane, and
+  // whether the point runs under the new words. Counts before the event wrap
+  // and are never used.
+  generate
+    for (lane = 0; lane < CORR_POINTS; lane = lane + 1) begin : g_pick
+      wire [CORR_LANE_W-1:0] count_s2 = lane[CORR_LANE_W-1:0] - event_lane_s2;
+
+      always @(posedge clk_core or negedge rst_core_n) begin
+        if (!rst_core_n) begin
+          after_event_s3[lane] <= (lane >= CORR_NO_LANE);
+          step_pick_s3[lane*CORR_PICK_W+:CORR_PICK_W] <= step_pick(
+              lane[CORR_LANE_W-1:0] - CORR_NO_LANE
+          );
+        end else begin
+          after_event_s3[lane] <= (lane >= event_lane_s2);
+          step_pick_s3[lane*CORR_PICK_W+:CORR_PICK_W] <= step_pick(count_s2);
+        end
+      end
+    end
+  endgenerate
 
   // Stage 2: old phases at the event lane (lane 8 without an event)
   reg [CORR_PHASE_W-1:0] phase_event_s2;

@@ -3,7 +3,8 @@
 // under the new words.
 module kap_corr_phase (
     clk_core,
-    event_lane_s3,
+    step_pick_s3,
+    after_event_s3,
     code_change_s3,
     rbase_s3,
     theta_event_s3,
@@ -20,7 +21,8 @@ module kap_corr_phase (
   `include "kap_corr.vh"
 
   input wire clk_core;
-  input wire [CORR_LANE_W-1:0] event_lane_s3;
+  input wire [CORR_POINTS*CORR_PICK_W-1:0] step_pick_s3;
+  input wire [CORR_POINTS-1:0] after_event_s3;
   input wire code_change_s3;
   input wire [CORR_PHASE_W-1:0] rbase_s3;
   input wire [CORR_THETA_W-1:0] theta_event_s3;
@@ -34,32 +36,26 @@ module kap_corr_phase (
 
   wire [CORR_POINTS*CORR_PHASE_W-1:0] phase_new_s3;
   wire [CORR_POINTS*CORR_THETA_W-1:0] theta_new_s3;
-  wire [CORR_POINTS-1:0] after_event_s3;
 
   genvar point;
   generate
     for (point = 0; point < CORR_POINTS; point = point + 1) begin : g_point
-      wire [CORR_LANE_W-1:0] count;
-
-      assign after_event_s3[point] = (point >= event_lane_s3);
-      assign count = point[CORR_LANE_W-1:0] - event_lane_s3;
-
       kap_corr_step #(
           .WIDTH(CORR_PHASE_W)
       ) u_code (
-          .base (rbase_s3),
-          .step ({{(CORR_PHASE_W - CORR_WORD_W) {1'b0}}, inc_new_s3}),
-          .count(count),
-          .sum  (phase_new_s3[point*CORR_PHASE_W+:CORR_PHASE_W])
+          .base(rbase_s3),
+          .step({{(CORR_PHASE_W - CORR_WORD_W) {1'b0}}, inc_new_s3}),
+          .pick(step_pick_s3[point*CORR_PICK_W+:CORR_PICK_W]),
+          .sum (phase_new_s3[point*CORR_PHASE_W+:CORR_PHASE_W])
       );
 
       kap_corr_step #(
           .WIDTH(CORR_THETA_W)
       ) u_carrier (
-          .base (theta_event_s3),
-          .step ({{(CORR_THETA_W - CORR_WORD_W) {freq_new_s3[CORR_WORD_W-1]}}, freq_new_s3}),
-          .count(count),
-          .sum  (theta_new_s3[point*CORR_THETA_W+:CORR_THETA_W])
+          .base(theta_event_s3),
+          .step({{(CORR_THETA_W - CORR_WORD_W) {freq_new_s3[CORR_WORD_W-1]}}, freq_new_s3}),
+          .pick(step_pick_s3[point*CORR_PICK_W+:CORR_PICK_W]),
+          .sum (theta_new_s3[point*CORR_THETA_W+:CORR_THETA_W])
       );
 
       always @(posedge clk_core) begin

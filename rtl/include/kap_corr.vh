@@ -23,6 +23,15 @@ localparam CORR_PAIR_W = 11;
 localparam CORR_TREE_W = 13;
 localparam CORR_RAW_W = KAP_ACC_W + 1;
 
+// Operand picks of a lane step (kap_corr_step). The first term is the step
+// shifted left by the index of its one-hot pick, the second the step, twice
+// the step or its complement, and the carry completes a complement.
+localparam CORR_PICK_FIRST_LSB = 0;
+localparam CORR_PICK_SECOND_LSB = 4;
+localparam CORR_PICK_NOT_BIT = 6;
+localparam CORR_PICK_CARRY_BIT = 7;
+localparam CORR_PICK_W = 8;
+
 // Accumulator word: eight sums in the order of the dump fields, prompt, early,
 // late and noise, I before Q. Sum s takes replica chip s / 2.
 localparam CORR_SUMS = 8;
