@@ -6,7 +6,7 @@ localparam KAP_LOOP_CPA_W = 26;
 localparam KAP_LOOP_CPA_CHUNKS = 3;
 localparam KAP_LOOP_MPLIER_W = 32;
 localparam KAP_LOOP_ELAPSED_W = 48;
-localparam KAP_LOOP_ELAPSED_HALF_W = 24;
+localparam KAP_LOOP_CHUNK_W = 16;
 localparam KAP_LOOP_CODE_PHASE_W = 42;
 
 // Radix-4 steps: 32 ratio bits for the code increment, 29 increment bits for
@@ -87,12 +87,15 @@ localparam LP_FLL_WIDE_BIT = 59;
 localparam KAP_LOOP_SUM_W = 24;
 localparam KAP_LOOP_RED_W = 16;
 localparam KAP_LOOP_MUL_W = 18;
+localparam KAP_LOOP_MUL_LOW_W = 9;
+localparam KAP_LOOP_PART_W = 2 * KAP_LOOP_MUL_W - KAP_LOOP_MUL_LOW_W;
 localparam KAP_LOOP_PROD_W = 36;
 localparam KAP_LOOP_ANGLE_W = 16;
 localparam KAP_LOOP_CORDIC_W = 36;
 localparam KAP_LOOP_CORDIC_STEPS = 14;
 localparam KAP_LOOP_MAG_W = 26;
 localparam KAP_LOOP_DIV_W = 40;
+localparam KAP_LOOP_DIV_LOW_W = 21;
 localparam KAP_LOOP_QUOT_W = 16;
 localparam KAP_LOOP_LOG_IN_W = 39;
 localparam KAP_LOOP_LOG_W = 16;

@@ -1,6 +1,9 @@
-// Vectoring CORDIC, one micro-rotation a cycle. The vector is first folded
-// into the right half-plane; the wide form then starts its angle at half a
-// turn. Angle and magnitude are valid with done and hold until the next start.
+// Vectoring CORDIC, one micro-rotation every two cycles: the first cycle
+// registers the shifted operands, inverted where they are to be subtracted,
+// and the second adds them with a registered carry-in. The start registers
+// the operands the same way, so the first add folds the vector into the right
+// half-plane. Angle and magnitude are valid with done and hold until the next
+// start.
 module kap_loop_cordic (
     clk_core,
     rst_core_n,
@@ -30,20 +33,28 @@ module kap_loop_cordic (
   localparam [KAP_LOOP_STEP_CNT_W-1:0] STEP_LAST = STEP_LAST_INDEX[KAP_LOOP_STEP_CNT_W-1:0];
   localparam [KAP_LOOP_ANGLE_W-1:0] HALF_TURN = 16'h8000;
 
+  reg fold;
   reg busy;
+  reg add_phase;
   reg done;
   reg [KAP_LOOP_STEP_CNT_W-1:0] step;
   reg zero;
   reg signed [KAP_LOOP_CORDIC_W-1:0] x;
   reg signed [KAP_LOOP_CORDIC_W-1:0] y;
   reg [KAP_LOOP_ANGLE_W-1:0] z;
+  reg [KAP_LOOP_CORDIC_W-1:0] x_term;
+  reg [KAP_LOOP_CORDIC_W-1:0] y_term;
+  reg [KAP_LOOP_ANGLE_W-1:0] z_term;
+  reg x_carry;
+  reg y_carry;
+  reg z_carry;
   reg [KAP_LOOP_ANGLE_W-1:0] atan;
 
+  wire x_negative = loop_cordic_x[KAP_LOOP_CORDIC_W-1];
   wire signed [KAP_LOOP_CORDIC_W-1:0] x_shift = x >>> step;
   wire signed [KAP_LOOP_CORDIC_W-1:0] y_shift = y >>> step;
-  wire x_negative = loop_cordic_x[KAP_LOOP_CORDIC_W-1];
-  wire x_zero = (loop_cordic_x == {KAP_LOOP_CORDIC_W{1'b0}});
-  wire y_zero = (loop_cordic_y == {KAP_LOOP_CORDIC_W{1'b0}});
+  wire y_negative = y[KAP_LOOP_CORDIC_W-1];
+  wire add = fold || (busy && add_phase);
 
   // atan(2^-i) in 2^-16 turn
   always @(*) begin
@@ -68,41 +79,67 @@ module kap_loop_cordic (
   // Sequencing
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
+      fold <= 1'b0;
       busy <= 1'b0;
+      add_phase <= 1'b0;
       done <= 1'b0;
       step <= {KAP_LOOP_STEP_CNT_W{1'b0}};
     end else begin
       done <= 1'b0;
       if (loop_cordic_start) begin
-        busy <= 1'b1;
+        fold <= 1'b1;
+        busy <= 1'b0;
         step <= {KAP_LOOP_STEP_CNT_W{1'b0}};
+      end else if (fold) begin
+        fold <= 1'b0;
+        busy <= 1'b1;
+        add_phase <= 1'b0;
       end else if (busy) begin
-        step <= step + 1'b1;
-        if (step == STEP_LAST) begin
-          busy <= 1'b0;
-          done <= 1'b1;
+        add_phase <= !add_phase;
+        if (add_phase) begin
+          step <= step + 1'b1;
+          if (step == STEP_LAST) begin
+            busy <= 1'b0;
+            done <= 1'b1;
+          end
         end
       end
     end
   end
 
-  // Micro-rotations
+  // Terms. A negative x is negated as the inverted word plus a carry-in, and
+  // each micro-rotation subtracts the same way: y >= 0 turns the vector down,
+  // y < 0 turns it up.
   always @(posedge clk_core) begin
     if (loop_cordic_start) begin
-      zero <= x_zero && y_zero;
-      x <= x_negative ? -loop_cordic_x : loop_cordic_x;
-      y <= x_negative ? -loop_cordic_y : loop_cordic_y;
-      z <= (loop_cordic_wide && x_negative) ? HALF_TURN : {KAP_LOOP_ANGLE_W{1'b0}};
-    end else if (busy) begin
-      if (!y[KAP_LOOP_CORDIC_W-1]) begin
-        x <= x + y_shift;
-        y <= y - x_shift;
-        z <= z + atan;
-      end else begin
-        x <= x - y_shift;
-        y <= y + x_shift;
-        z <= z - atan;
-      end
+      zero <= (loop_cordic_x == {KAP_LOOP_CORDIC_W{1'b0}}) &&
+          (loop_cordic_y == {KAP_LOOP_CORDIC_W{1'b0}});
+      x_term <= x_negative ? ~loop_cordic_x : loop_cordic_x;
+      y_term <= x_negative ? ~loop_cordic_y : loop_cordic_y;
+      z_term <= (loop_cordic_wide && x_negative) ? HALF_TURN : {KAP_LOOP_ANGLE_W{1'b0}};
+      x_carry <= x_negative;
+      y_carry <= x_negative;
+      z_carry <= 1'b0;
+    end else if (busy && !add_phase) begin
+      x_term  <= y_negative ? ~y_shift : y_shift;
+      y_term  <= y_negative ? x_shift : ~x_shift;
+      z_term  <= y_negative ? ~atan : atan;
+      x_carry <= y_negative;
+      y_carry <= !y_negative;
+      z_carry <= y_negative;
+    end
+  end
+
+  // Sums, from zero for the fold
+  always @(posedge clk_core) begin
+    if (loop_cordic_start) begin
+      x <= {KAP_LOOP_CORDIC_W{1'b0}};
+      y <= {KAP_LOOP_CORDIC_W{1'b0}};
+      z <= {KAP_LOOP_ANGLE_W{1'b0}};
+    end else if (add) begin
+      x <= x + x_term + {{(KAP_LOOP_CORDIC_W - 1) {1'b0}}, x_carry};
+      y <= y + y_term + {{(KAP_LOOP_CORDIC_W - 1) {1'b0}}, y_carry};
+      z <= z + z_term + {{(KAP_LOOP_ANGLE_W - 1) {1'b0}}, z_carry};
     end
   end
 

@@ -252,7 +252,7 @@ module kap_loop_proc #(
           state <= (d_first || d_partial) ? KAP_LOOP_PROC_WRITE : KAP_LOOP_PROC_POWER;
         end
         KAP_LOOP_PROC_POWER: begin
-          if (step == 4'd13) begin
+          if (step == 4'd14) begin
             step <= STEP_FIRST;
             if (period_end) begin
               state <= KAP_LOOP_PROC_EST;
@@ -262,7 +262,7 @@ module kap_loop_proc #(
           end
         end
         KAP_LOOP_PROC_EST: begin
-          if (step == 4'd9) begin
+          if (step == 4'd10) begin
             step <= step;
             if (div_done) begin
               step  <= STEP_FIRST;
@@ -328,7 +328,7 @@ module kap_loop_proc #(
           end
         end
         KAP_LOOP_PROC_CODE: begin
-          if (step == 4'd7) begin
+          if (step == 4'd8) begin
             step  <= STEP_FIRST;
             state <= KAP_LOOP_PROC_UPDATE;
           end

@@ -130,6 +130,7 @@ module kap_loop_sched #(
 
   // Derived words and seek result
   reg [31:0] carr_word;
+  reg carr_carry;
   reg [31:0] code_inc;
   reg [31:0] code_frac;
   reg [KAP_CHIP_W-1:0] seek_chip;
@@ -449,20 +450,36 @@ module kap_loop_sched #(
       .loop_result     (result)
   );
 
+  // Carrier word and handoff interval, one 16-bit chunk a cycle from the
+  // commit on. The staging registers hold still until the commit is done, so
+  // the later chunks read the same words as the first.
+  localparam CHUNK_W = KAP_LOOP_CHUNK_W;
+  localparam [KAP_LOOP_STEP_W-1:0] COUNT_FIRST = 5'd0;
+  localparam [KAP_LOOP_STEP_W-1:0] COUNT_SECOND = 5'd1;
+
+  wire [CHUNK_W:0] carr_low = {1'b0, stg_carr_if[CHUNK_W-1:0]} + {1'b0, stg_carr_dopp[CHUNK_W-1:0]};
+  wire [CHUNK_W-1:0] carr_high = stg_carr_if[2*CHUNK_W-1:CHUNK_W] +
+      stg_carr_dopp[2*CHUNK_W-1:CHUNK_W] + {{(CHUNK_W - 1) {1'b0}}, carr_carry};
+  wire [CHUNK_W:0] elapsed_low = {1'b0, stg_t_start[CHUNK_W-1:0]} - {1'b0, stg_ho_ts[CHUNK_W-1:0]};
+  wire [CHUNK_W:0] elapsed_mid = {1'b0, stg_t_start[2*CHUNK_W-1:CHUNK_W]} -
+      {1'b0, stg_ho_ts[2*CHUNK_W-1:CHUNK_W]} - {{CHUNK_W{1'b0}}, elapsed_borrow};
+  wire [CHUNK_W:0] elapsed_high = {1'b0, stg_t_start[3*CHUNK_W-1:2*CHUNK_W]} -
+      {1'b0, stg_ho_ts[3*CHUNK_W-1:2*CHUNK_W]} - {{CHUNK_W{1'b0}}, elapsed_borrow};
+
   // Datapath registers
   always @(posedge clk_core) begin
     if ((state == KAP_LOOP_SCHED_IDLE) && host_commit_valid) begin
-      carr_word <= stg_carr_if + stg_carr_dopp;
-      {elapsed_borrow, elapsed[KAP_LOOP_ELAPSED_HALF_W-1:0]} <=
-          {1'b0, stg_t_start[KAP_LOOP_ELAPSED_HALF_W-1:0]} -
-          {1'b0, stg_ho_ts[KAP_LOOP_ELAPSED_HALF_W-1:0]};
+      {carr_carry, carr_word[CHUNK_W-1:0]}   <= carr_low;
+      {elapsed_borrow, elapsed[CHUNK_W-1:0]} <= elapsed_low;
     end
 
-    if ((state == KAP_LOOP_SCHED_PRODUCT) && (count == {KAP_LOOP_STEP_W{1'b0}})) begin
-      {ts_late, elapsed[KAP_LOOP_ELAPSED_W-1:KAP_LOOP_ELAPSED_HALF_W]} <=
-          {1'b0, stg_t_start[KAP_LOOP_ELAPSED_W-1:KAP_LOOP_ELAPSED_HALF_W]} -
-          {1'b0, stg_ho_ts[KAP_LOOP_ELAPSED_W-1:KAP_LOOP_ELAPSED_HALF_W]} -
-          {{KAP_LOOP_ELAPSED_HALF_W{1'b0}}, elapsed_borrow};
+    if ((state == KAP_LOOP_SCHED_PRODUCT) && (count == COUNT_FIRST)) begin
+      carr_word[2*CHUNK_W-1:CHUNK_W] <= carr_high;
+      {elapsed_borrow, elapsed[2*CHUNK_W-1:CHUNK_W]} <= elapsed_mid;
+    end
+
+    if ((state == KAP_LOOP_SCHED_PRODUCT) && (count == COUNT_SECOND)) begin
+      {ts_late, elapsed[3*CHUNK_W-1:2*CHUNK_W]} <= elapsed_high;
     end
 
     if (state == KAP_LOOP_SCHED_CHECK) begin

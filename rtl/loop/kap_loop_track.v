@@ -177,6 +177,8 @@ module kap_loop_track (
   reg signed [KAP_LOOP_MUL_W-1:0] mul_b;
   reg signed [KAP_LOOP_MUL_W-1:0] mul_a_q;
   reg signed [KAP_LOOP_MUL_W-1:0] mul_b_q;
+  reg signed [KAP_LOOP_PART_W-1:0] part_low;
+  reg signed [KAP_LOOP_PART_W-1:0] part_high;
   reg signed [33:0] fll_cross;
   reg signed [33:0] fll_dot;
   reg signed [KAP_LOOP_RED_W-1:0] ig;
@@ -365,12 +367,25 @@ module kap_loop_track (
     endcase
   end
 
-  // Operands and product each take a register, so a product is ready two
-  // cycles after its operands are chosen
+  // Operands, the two partial products and the product each take a
+  // register, so a product is ready three cycles after its operands are chosen
+  wire signed [KAP_LOOP_MUL_LOW_W:0] mul_b_low = {1'b0, mul_b_q[KAP_LOOP_MUL_LOW_W-1:0]};
+  wire signed [KAP_LOOP_MUL_W-KAP_LOOP_MUL_LOW_W-1:0] mul_b_high =
+      mul_b_q[KAP_LOOP_MUL_W-1:KAP_LOOP_MUL_LOW_W];
+
+  wire signed [KAP_LOOP_PROD_W-1:0] part_low_wide = {
+    {(KAP_LOOP_PROD_W - KAP_LOOP_PART_W) {part_low[KAP_LOOP_PART_W-1]}}, part_low
+  };
+  wire signed [KAP_LOOP_PROD_W-1:0] part_high_wide = {
+    {(KAP_LOOP_PROD_W - KAP_LOOP_PART_W) {part_high[KAP_LOOP_PART_W-1]}}, part_high
+  };
+
   always @(posedge clk_core) begin
-    mul_a_q <= mul_a;
-    mul_b_q <= mul_b;
-    product <= mul_a_q * mul_b_q;
+    mul_a_q   <= mul_a;
+    mul_b_q   <= mul_b;
+    part_low  <= mul_a_q * mul_b_low;
+    part_high <= mul_a_q * mul_b_high;
+    product   <= (part_high_wide <<< KAP_LOOP_MUL_LOW_W) + part_low_wide;
   end
 
   // Squares are never negative
@@ -545,34 +560,34 @@ module kap_loop_track (
               w_count <= w_count + 1'b1;
             end
           end
-          4'd2, 4'd3: begin
+          4'd3, 4'd4: begin
             if (est_on) begin
               w_p_acc <= w_p_acc + square;
             end
           end
-          4'd4, 4'd5: begin
+          4'd5, 4'd6: begin
             if (est_on) begin
               w_n_acc <= w_n_acc + square;
             end
           end
-          4'd6: fll_cross <= product[33:0];
-          4'd7: fll_cross <= fll_cross - product[33:0];
+          4'd7:  fll_cross <= product[33:0];
           4'd8: begin
-            fll_dot <= product[33:0];
+            fll_cross <= fll_cross - product[33:0];
             group_end <= est_on && ((w_count & group_mask) == {KAP_LOOP_COUNT_W{1'b0}});
             ig <= (gi_shifted > GROUP_MAX) ? RED_MAX : (gi_shifted < GROUP_MIN) ? RED_MIN :
                 gi_shifted[KAP_LOOP_RED_W-1:0];
             qg <= (gq_shifted > GROUP_MAX) ? RED_MAX : (gq_shifted < GROUP_MIN) ? RED_MIN :
                 gq_shifted[KAP_LOOP_RED_W-1:0];
           end
-          4'd9: fll_dot <= fll_dot + product[33:0];
-          4'd12: begin
+          4'd9:  fll_dot <= product[33:0];
+          4'd10: fll_dot <= fll_dot + product[33:0];
+          4'd13: begin
             if (group_end) begin
               w_d_acc <= w_d_acc + $signed({1'b0, square});
               w_c_acc <= w_c_acc + square;
             end
           end
-          4'd13: begin
+          4'd14: begin
             if (group_end) begin
               w_d_acc <= w_d_acc - $signed({1'b0, square});
               w_c_acc <= w_c_acc + square;
@@ -610,7 +625,7 @@ module kap_loop_track (
           end
           4'd3: log_signal <= log_value;
           4'd4: log_diff <= {1'b0, log_signal} - {1'b0, log_value};
-          4'd7: begin
+          4'd8: begin
             if (!cn0_defined || cn0_raw[KAP_LOOP_PROD_W-1]) begin
               w_cn0 <= {KAP_LOOP_CN0_W{1'b0}};
             end else if (cn0_raw[KAP_LOOP_PROD_W-2:KAP_LOOP_CN0_W] != 0) begin
@@ -619,7 +634,7 @@ module kap_loop_track (
               w_cn0 <= cn0_raw[KAP_LOOP_CN0_W-1:0];
             end
           end
-          4'd8: begin
+          4'd9: begin
             if (code_on == 0) begin
               w_code_lock <= 1'b0;
             end else if (w_cn0 >= code_threshold) begin
@@ -628,7 +643,7 @@ module kap_loop_track (
               w_code_lock <= 1'b0;
             end
           end
-          4'd9: begin
+          4'd10: begin
             if (div_done) begin
               if (carr_on == 0) begin
                 w_carr_lock <= 1'b0;
@@ -759,13 +774,13 @@ module kap_loop_track (
             aid_input <= (freq_scaled > AID_LIMIT_HIGH) ? AID_MAX :
                 (freq_scaled < AID_LIMIT_LOW) ? AID_MIN : freq_scaled[KAP_LOOP_AID_W-1:0];
           end
-          4'd4: begin
+          4'd5: begin
             aid <= product[35:20];
             dll <= (dll_kd != 0) ? dq_shifted[31:9] : 23'sd0;
           end
-          4'd5: inc_sum <= $signed({2'b00, w_inc0}) + {{18{aid[15]}}, aid};
-          4'd6: inc_sum <= inc_sum + {{11{dll[22]}}, dll};
-          4'd7: begin
+          4'd6: inc_sum <= $signed({2'b00, w_inc0}) + {{18{aid[15]}}, aid};
+          4'd7: inc_sum <= inc_sum + {{11{dll[22]}}, dll};
+          4'd8: begin
             if (inc_sum < INC_MIN) begin
               inc_new <= INC_MIN[31:0];
             end else if (inc_sum > INC_MAX) begin

@@ -2,4 +2,5 @@
 -f rtl/loop/kap_loop.f
 dv/checkers/kap_loop_chk.sv
 dv/checkers/kap_binds_loop.sv
+dv/unit/loop/loop_ref_pkg.sv
 dv/unit/loop/tb_loop.sv

@@ -1,11 +1,13 @@
-// Unit testbench of the commit scheduler, dump queue and record writer
+// Unit testbench of the commit scheduler, dump queue, tracking step and record writer
 module tb_loop #(
     parameter int CHANNELS = 64,
     parameter int HAS_GLONASS = 1,
-    parameter int RANDOM_COMMITS = 1500
+    parameter int RANDOM_COMMITS = 1500,
+    parameter int TRACKING_DUMPS = 1500
 );
 
   `include "kap_defs.vh"
+  `include "kap_loop.vh"
 
   // Figures from the interface specification
   localparam int CommitLimit = 250;
@@ -17,6 +19,7 @@ module tb_loop #(
   localparam longint IncMin = 64'h0100_0000;
   localparam longint IncLimit = 64'h2000_0000;
   localparam int Stages = KAP_INFLIGHT;
+  localparam int DumpCycleLimit = 300;
 
   // Merge table outcomes
   localparam int Write = 0;
@@ -465,7 +468,15 @@ module tb_loop #(
   int inject_ch;
   logic [7:0] inject_seq;
   logic [CHSTAT_W-1:0] status_expected;
+  logic [CHSTAT_W-1:0] status_alternative;
   bit status_check = 1'b0;
+
+  // Lock status bits of each channel as CH_STATUS shows them, and those that
+  // the dump in hand will leave; the design may switch to them at any time
+  // until its record
+  logic [2:0] lock_status[CHANNELS];
+  int lock_head_ch = -1;
+  logic [2:0] lock_head_status;
 
   function automatic bit in_flight(input int ch);
     for (int s = 0; s < Stages; s++) if (st_valid[s] && st_ch[s] == ch) return 1;
@@ -568,7 +579,8 @@ module tb_loop #(
           fail($sformatf("pending[%0d] %0b, expected %0b", c, loop_pending[c], m_pending[c]));
         end
       end
-      if (status_check && loop_status_rd_data !== status_expected) begin
+      if (status_check && loop_status_rd_data !== status_expected &&
+          loop_status_rd_data !== status_alternative) begin
         fail($sformatf("status %h, expected %h", loop_status_rd_data, status_expected));
       end
       status_check = 1'b1;
@@ -576,7 +588,12 @@ module tb_loop #(
       if (host_status_rd_ch < CHANNELS) begin
         status_expected[0] = m_pending[host_status_rd_ch];
         status_expected[3:1] = m_pending[host_status_rd_ch] ? 3'(m_kind[host_status_rd_ch]) : 3'd0;
+        status_expected[SS_BIT_SYNC_BIT-:3] = lock_status[host_status_rd_ch];
         status_expected[15:8] = m_seq[host_status_rd_ch];
+      end
+      status_alternative = status_expected;
+      if (host_status_rd_ch == lock_head_ch) begin
+        status_alternative[SS_BIT_SYNC_BIT-:3] = lock_head_status;
       end
 
       // Shadow read of the slot in stage 1
@@ -760,6 +777,8 @@ module tb_loop #(
   bit dump_enable = 1'b0;
   int dump_percent = 20;
   int dump_overrun_percent = 0;
+  int dump_burst = 0;
+  bit dump_tracking = 1'b0;
   logic [DUMP_W-1:0] dump_queue[$];
   int dumps_pushed = 0;
   int dumps_dropped = 0;
@@ -767,7 +786,58 @@ module tb_loop #(
   int beat = 0;
   bit saw_full = 0;
 
-  function automatic logic [63:0] record_beat(input logic [DUMP_W-1:0] d, input int index);
+  // Loop processor reference: the state of every channel, and the result of
+  // the dump at the head of the queue
+  loop_ref_pkg::state_t ref_state[CHANNELS];
+  loop_ref_pkg::result_t ref_result;
+  bit ref_taken = 1'b0;
+  bit update_seen = 1'b0;
+  int updates = 0;
+  int lock_records[3] = '{0, 0, 0};
+  int nav_records = 0;
+  int periods = 0;
+  int fll_steps = 0;
+  int syncs = 0;
+
+  // Dump time from the ports: from the end of one record to the end of the
+  // next while the next dump was already waiting
+  longint backlog_since = -1;
+  int dump_cycles_worst = 0;
+
+  function automatic loop_ref_pkg::dump_t ref_dump(input logic [DUMP_W-1:0] d);
+    loop_ref_pkg::dump_t r;
+    r.first = d[DP_FIRST_BIT];
+    r.partial = d[DP_PARTIAL_BIT];
+    r.stop = d[DP_STOP_BIT];
+    r.run = d[DP_RUN_LSB+:8];
+    r.epoch = d[DP_EPOCH_CNT_LSB+:16];
+    r.carr_word = d[DP_CARR_FREQ_LSB+:32];
+    r.code_inc = d[DP_CODE_INC_LSB+:32];
+    r.params = d[DP_LOOP_LSB+:64];
+    r.pi = d[DP_P_I_LSB+:24];
+    r.pq = d[DP_P_Q_LSB+:24];
+    r.ei = d[DP_E_I_LSB+:24];
+    r.eq = d[DP_E_Q_LSB+:24];
+    r.li = d[DP_L_I_LSB+:24];
+    r.lq = d[DP_L_Q_LSB+:24];
+    r.ni = d[DP_N_I_LSB+:24];
+    r.nq = d[DP_N_Q_LSB+:24];
+    return r;
+  endfunction
+
+  task automatic take_reference();
+    int ch;
+    if (ref_taken) return;
+    ch = int'(dump_queue[0][DP_CH_LSB+:6]);
+    ref_result = loop_ref_pkg::take(ref_state[ch], ref_dump(dump_queue[0]));
+    ref_taken = 1'b1;
+    lock_head_ch = ch;
+    lock_head_status = ref_state[ch].valid ?
+        {ref_result.bit_sync, ref_result.code_lock, ref_result.carr_lock} : 3'b000;
+  endtask
+
+  function automatic logic [63:0] record_beat(input logic [DUMP_W-1:0] d, input int index,
+                                              input loop_ref_pkg::result_t r);
     case (index)
       0:
       return {
@@ -777,7 +847,11 @@ module tb_loop #(
         d[DP_PARTIAL_BIT],
         d[DP_LOSS_BIT],
         d[DP_STOP_BIT],
-        5'b00000,
+        r.carr_lock,
+        r.code_lock,
+        r.bit_sync,
+        r.nav_valid,
+        r.nav_bit,
         1'b0,
         d[DP_GEN_LSB+:8],
         d[DP_SEQ_LSB+:8],
@@ -786,7 +860,7 @@ module tb_loop #(
       };
       1: return {d[DP_CARR_CYCLES_LSB+:16], d[DP_EPOCH_COUNT_LSB+:48]};
       2: return {d[DP_CARR_FREQ_LSB+:32], d[DP_CARR_FRAC_LSB+:32]};
-      3: return {32'd0, d[DP_CODE_INC_LSB+:32]};
+      3: return {16'd0, r.cn0, d[DP_CODE_INC_LSB+:32]};
       4: return {16'd0, d[DP_P_Q_LSB+:24], d[DP_P_I_LSB+:24]};
       5: return {16'd0, d[DP_E_Q_LSB+:24], d[DP_E_I_LSB+:24]};
       6: return {16'd0, d[DP_L_Q_LSB+:24], d[DP_L_I_LSB+:24]};
@@ -802,11 +876,160 @@ module tb_loop #(
     return d;
   endfunction
 
+  // Tracked channels: a carrier with slowly moving phase, data bits, an early
+  // and late pair out of balance, and noise, on consecutive epochs
+  localparam int Tracked = 4;
+  int tr_run[Tracked];
+  int tr_epoch[Tracked];
+  bit tr_started[Tracked];
+  real tr_amplitude[Tracked];
+  real tr_phase[Tracked];
+  real tr_rate[Tracked];
+  real tr_offset[Tracked];
+  real tr_noise[Tracked];
+  bit tr_steady[Tracked];
+  int tr_bit_len[Tracked];
+  int tr_bit_pos[Tracked];
+  bit tr_data[Tracked];
+  logic [63:0] tr_params[Tracked];
+  logic [31:0] tr_carr_word[Tracked];
+  logic [31:0] tr_code_inc[Tracked];
+
+  // Uniform integer from -half to half
+  function automatic real centered(input int half);
+    int value = $urandom_range(2 * half);
+    return real'(value - half);
+  endfunction
+
+  function automatic real noise_sample();
+    real sum = 0.0;
+    for (int k = 0; k < 12; k++) sum += $urandom_range(1_000_000) / 1_000_000.0;
+    return sum - 6.0;
+  endfunction
+
+  function automatic logic [23:0] sum24(input real value);
+    if (value > 8388607.0) return 24'h7F_FFFF;
+    if (value < -8388608.0) return 24'h80_0000;
+    return 24'($rtoi(value));
+  endfunction
+
+  // Loop parameters: loops, estimators and bit synchronization mostly on,
+  // with short periods and low thresholds so that locks come within a run
+  function automatic logic [63:0] tracking_params();
+    logic [63:0] p;
+    p = {$urandom, $urandom};
+    p[4:0] = ($urandom_range(4) == 0) ? 5'd0 : 5'($urandom_range(8, 20));
+    p[9:5] = ($urandom_range(4) == 0) ? 5'd0 : 5'($urandom_range(2, 12));
+    p[14:10] = ($urandom_range(4) == 0) ? 5'd0 : 5'($urandom_range(4, 14));
+    p[18:15] = ($urandom_range(4) == 0) ? 4'd0 : 4'($urandom_range(1, 15));
+    p[21:19] = ($urandom_range(9) == 0) ? 3'd0 : 3'($urandom_range(1, 3));
+    p[25:22] = 4'($urandom_range(0, 8));
+    p[29:26] = 4'($urandom_range(0, 6));
+    p[53:48] = 6'($urandom_range(0, 45));
+    p[58:55] = 4'($urandom_range(0, 4));
+    p[63:60] = 4'd0;
+    if ($urandom_range(19) == 0) p = '0;
+    return p;
+  endfunction
+
+  function automatic logic [DUMP_W-1:0] tracking_dump();
+    logic [DUMP_W-1:0] d;
+    int c = $urandom_range(Tracked - 1);
+    real prompt;
+    real p_i;
+    real p_q;
+    for (int i = 0; i < DUMP_W; i += 32) d[i+:32] = $urandom;
+    d[DP_CH_LSB+:6] = 6'(c);
+    d[DP_STOP_BIT] = ($urandom_range(499) == 0);
+    d[DP_PARTIAL_BIT] = 1'b0;
+    if (!tr_started[c] || $urandom_range(399) == 0) begin
+      tr_started[c] = 1'b1;
+      tr_run[c] = (tr_run[c] + 1) % 256;
+      tr_epoch[c] = $urandom_range(65535);
+      tr_amplitude[c] = 2.0 ** $urandom_range(11, 21);
+      tr_offset[c] = centered(300) / 1000.0;
+      tr_params[c] = tracking_params();
+      // Two runs in three hold the carrier phase, so that bit edges line up,
+      // and so do all runs of channel 0, with estimators and bit
+      // synchronization on and parameters that stay for the whole run
+      tr_steady[c] = (c == 0) || ($urandom_range(2) != 0);
+      if (tr_steady[c]) begin
+        tr_amplitude[c] = 2.0 ** $urandom_range(14, 21);
+        tr_phase[c] = centered(300) / 1000.0;
+        tr_rate[c] = 0.0;
+        tr_noise[c] = tr_amplitude[c] / (2.0 ** $urandom_range(3, 6));
+        tr_params[c][25:22] = 4'($urandom_range(1, 8));
+        tr_params[c][58:55] = 4'($urandom_range(1, 3));
+        if (c == 0) begin
+          tr_params[c][21:19] = 3'($urandom_range(1, 3));
+          tr_params[c][25:22] = 4'($urandom_range(1, 4));
+          tr_params[c][58:55] = 4'($urandom_range(1, 2));
+        end
+      end else begin
+        tr_phase[c] = $urandom_range(6283) / 1000.0;
+        tr_rate[c]  = centered(200) / 4000.0;
+        tr_noise[c] = tr_amplitude[c] / (2.0 ** $urandom_range(1, 5));
+      end
+      tr_bit_len[c] = tr_params[c][54] ? 10 : 20;
+      tr_bit_pos[c] = $urandom_range(tr_bit_len[c] - 1);
+      tr_carr_word[c] = $urandom;
+      tr_code_inc[c] = 32'h0100_0000 + $urandom_range(32'h1EFF_FFFF);
+      d[DP_FIRST_BIT] = 1'b1;
+      d[DP_PARTIAL_BIT] = $urandom_range(1);
+    end else begin
+      d[DP_FIRST_BIT] = 1'b0;
+      tr_epoch[c] = (tr_epoch[c] + (($urandom_range(199) == 0) ? 2 : 1)) % 65536;
+      if (c != 0 && $urandom_range(199) == 0) tr_params[c] = tracking_params();
+    end
+    tr_bit_pos[c]++;
+    if (tr_bit_pos[c] >= tr_bit_len[c]) begin
+      tr_bit_pos[c] = 0;
+      tr_data[c] = $urandom_range(1);
+    end
+    tr_phase[c] += tr_rate[c] + (tr_steady[c] ? 0.002 : 0.02) * noise_sample();
+    prompt = tr_data[c] ? -tr_amplitude[c] : tr_amplitude[c];
+    p_i = prompt * $cos(tr_phase[c]);
+    p_q = prompt * $sin(tr_phase[c]);
+    d[DP_RUN_LSB+:8] = 8'(tr_run[c]);
+    d[DP_EPOCH_CNT_LSB+:16] = 16'(tr_epoch[c]);
+    d[DP_CARR_FREQ_LSB+:32] = tr_carr_word[c];
+    d[DP_CODE_INC_LSB+:32] = tr_code_inc[c];
+    d[DP_LOOP_LSB+:64] = tr_params[c];
+    d[DP_P_I_LSB+:24] = sum24(p_i + tr_noise[c] * noise_sample());
+    d[DP_P_Q_LSB+:24] = sum24(p_q + tr_noise[c] * noise_sample());
+    d[DP_E_I_LSB+:24] = sum24(p_i * (1.0 + tr_offset[c]) + tr_noise[c] * noise_sample());
+    d[DP_E_Q_LSB+:24] = sum24(p_q * (1.0 + tr_offset[c]) + tr_noise[c] * noise_sample());
+    d[DP_L_I_LSB+:24] = sum24(p_i * (1.0 - tr_offset[c]) + tr_noise[c] * noise_sample());
+    d[DP_L_Q_LSB+:24] = sum24(p_q * (1.0 - tr_offset[c]) + tr_noise[c] * noise_sample());
+    d[DP_N_I_LSB+:24] = sum24(tr_noise[c] * noise_sample());
+    d[DP_N_Q_LSB+:24] = sum24(tr_noise[c] * noise_sample());
+    // Sums at the ends of their range, and zero vectors, outside steady runs
+    case (tr_steady[c] ? 99 : $urandom_range(
+        59
+    ))
+      0: d[DP_P_I_LSB+:48] = '0;
+      1: d[DP_E_I_LSB+:48] = '0;
+      2: d[DP_P_I_LSB+:48] = {24'h80_0000, 24'h80_0000};
+      3: d[DP_L_I_LSB+:48] = {24'h7F_FFFF, 24'h80_0000};
+      default: begin
+      end
+    endcase
+    return d;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       corr_dump_valid <= 1'b0;
       dump_queue.delete();
       beat = 0;
+      ref_taken = 1'b0;
+      update_seen = 1'b0;
+      backlog_since = -1;
+      lock_head_ch = -1;
+      for (int c = 0; c < CHANNELS; c++) begin
+        ref_state[c].valid = 1'b0;
+        lock_status[c] = 3'b000;
+      end
     end else begin
       // A dump offered while full is dropped
       if (corr_dump_valid) begin
@@ -814,6 +1037,7 @@ module tb_loop #(
         else begin
           dump_queue.push_back(corr_dump_data);
           dumps_pushed++;
+          take_reference();
         end
       end
       if (loop_dq_full) saw_full = 1;
@@ -821,41 +1045,269 @@ module tb_loop #(
       if (dump_queue.size() > QueueDepth + 1)
         fail("more dumps held than the queue and writer take");
 
+      if (loop_upd_wr) begin
+        if (dump_queue.size() == 0) fail("loop update without a dump");
+        else begin
+          take_reference();
+          updates++;
+          if (!ref_result.update) fail("loop update from a dump that writes none");
+          if (update_seen) fail("second loop update from one dump");
+          if (loop_upd_ch !== dump_queue[0][DP_CH_LSB+:KAP_CH_W] ||
+              loop_upd_data !== {dump_queue[0][DP_RUN_LSB+:8], ref_result.inc_new, ref_result.f_new})
+          begin
+            fail($sformatf(
+                 "loop update: channel %0d %h, expected channel %0d %h",
+                 loop_upd_ch,
+                 loop_upd_data,
+                 dump_queue[0][DP_CH_LSB+:KAP_CH_W],
+                 {
+                   dump_queue[0][DP_RUN_LSB+:8], ref_result.inc_new, ref_result.f_new
+                 }
+                 ));
+          end
+          update_seen = 1'b1;
+        end
+      end
+
       if (loop_rec_valid) begin
         if (dump_queue.size() == 0) fail("record beat without a dump");
         else begin
-          if (loop_rec_data !== record_beat(dump_queue[0], beat)) begin
+          take_reference();
+          if (loop_rec_data !== record_beat(dump_queue[0], beat, ref_result)) begin
             fail($sformatf(
                  "record %0d beat %0d: %h expected %h",
                  records,
                  beat,
                  loop_rec_data,
                  record_beat(
-                     dump_queue[0], beat
+                     dump_queue[0], beat, ref_result
                  )
                  ));
           end
           if (loop_rec_last !== (beat == Beats - 1)) fail("record last misplaced");
           beat++;
           if (beat == Beats) begin
+            if (ref_result.update && !update_seen) fail("loop update missing");
+            lock_records[0] += ref_result.carr_lock;
+            lock_records[1] += ref_result.code_lock;
+            lock_records[2] += ref_result.bit_sync;
+            nav_records += ref_result.nav_valid;
+            periods += ref_result.period_end;
+            fll_steps += ref_result.fll_step;
+            syncs += ref_result.sync_reached;
             beat = 0;
+            ref_taken = 1'b0;
+            update_seen = 1'b0;
+            lock_status[lock_head_ch] = lock_head_status;
+            lock_head_ch = -1;
             void'(dump_queue.pop_front());
+            if (dump_queue.size() != 0) take_reference();
             records++;
+            if (backlog_since >= 0 && int'(cycle - backlog_since) > dump_cycles_worst)
+              dump_cycles_worst = int'(cycle - backlog_since);
+            backlog_since = (dump_queue.size() != 0) ? cycle : -1;
           end
         end
       end
 
       corr_dump_valid <= 1'b0;
-      if (dump_enable && ($urandom_range(
+      if (dump_burst > 0) begin
+        dump_burst--;
+        corr_dump_valid <= 1'b1;
+        corr_dump_data  <= dump_tracking ? tracking_dump() : random_dump();
+      end else if (dump_enable && ($urandom_range(
               99
           ) < dump_percent) && (!loop_dq_full || $urandom_range(
               99
           ) < dump_overrun_percent)) begin
         corr_dump_valid <= 1'b1;
-        corr_dump_data  <= random_dump();
+        corr_dump_data  <= dump_tracking ? tracking_dump() : random_dump();
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Arithmetic blocks on their own
+
+  logic div_start = 1'b0;
+  logic [KAP_LOOP_DIV_W-1:0] div_num = '0;
+  logic [KAP_LOOP_DIV_W-1:0] div_den = '0;
+  logic div_done;
+  logic [KAP_LOOP_QUOT_W-1:0] div_quot;
+  logic cordic_start = 1'b0;
+  logic cordic_wide = 1'b0;
+  logic [KAP_LOOP_CORDIC_W-1:0] cordic_x = '0;
+  logic [KAP_LOOP_CORDIC_W-1:0] cordic_y = '0;
+  logic cordic_done;
+  logic [KAP_LOOP_ANGLE_W-1:0] cordic_angle;
+  logic [KAP_LOOP_CORDIC_W-1:0] cordic_mag;
+
+  kap_loop_div u_div (
+      .clk_core      (clk),
+      .rst_core_n    (rst_n),
+      .loop_div_start(div_start),
+      .loop_div_num  (div_num),
+      .loop_div_den  (div_den),
+      .loop_div_done (div_done),
+      .loop_div_quot (div_quot)
+  );
+
+  kap_loop_cordic u_cordic (
+      .clk_core         (clk),
+      .rst_core_n       (rst_n),
+      .loop_cordic_start(cordic_start),
+      .loop_cordic_wide (cordic_wide),
+      .loop_cordic_x    (cordic_x),
+      .loop_cordic_y    (cordic_y),
+      .loop_cordic_done (cordic_done),
+      .loop_cordic_angle(cordic_angle),
+      .loop_cordic_mag  (cordic_mag)
+  );
+
+  // Both blocks have done within a dump's budget
+  localparam int BlockCycles = 100;
+
+  task automatic divide(input longint n, input longint d);
+    int waited = 0;
+    logic [15:0] expected;
+    @(posedge clk);
+    div_num   <= KAP_LOOP_DIV_W'(n);
+    div_den   <= KAP_LOOP_DIV_W'(d);
+    div_start <= 1'b1;
+    @(posedge clk);
+    div_start <= 1'b0;
+    while (!div_done && waited < BlockCycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    // floor(n 2^16 / d) for n < d, 65,535 for n = d, 0 for d = 0
+    expected = (d == 0) ? 16'd0 : (n == d) ? 16'hFFFF : 16'((n << 16) / d);
+    if (!div_done) fail($sformatf("DIV(%0d, %0d): no done", n, d));
+    else if (div_quot !== expected)
+      fail($sformatf("DIV(%0d, %0d) = %0d, expected %0d", n, d, div_quot, expected));
+  endtask
+
+  task automatic angle(input longint x, input longint y, input bit wide);
+    int waited = 0;
+    logic [15:0] expected_angle;
+    longint expected_mag;
+    @(posedge clk);
+    cordic_x <= KAP_LOOP_CORDIC_W'(x);
+    cordic_y <= KAP_LOOP_CORDIC_W'(y);
+    cordic_wide <= wide;
+    cordic_start <= 1'b1;
+    @(posedge clk);
+    cordic_start <= 1'b0;
+    cordic_x <= KAP_LOOP_CORDIC_W'($urandom);
+    cordic_y <= KAP_LOOP_CORDIC_W'($urandom);
+    while (!cordic_done && waited < BlockCycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    loop_ref_pkg::cordic(x, y, wide, expected_angle, expected_mag);
+    if (!cordic_done) fail($sformatf("ANGLE(%0d, %0d): no done", x, y));
+    else if (cordic_angle !== expected_angle || cordic_mag !== KAP_LOOP_CORDIC_W'(expected_mag))
+      fail($sformatf(
+           "ANGLE/MAG(%0d, %0d, wide %0d) = %0d / %0d, expected %0d / %0d",
+           x,
+           y,
+           wide,
+           $signed(
+               cordic_angle
+           ),
+           cordic_mag,
+           $signed(
+               expected_angle
+           ),
+           expected_mag
+           ));
+  endtask
+
+  function automatic longint random_signed(input int bits);
+    longint value = {$urandom, $urandom};
+    int width = $urandom_range(bits);
+    if (width == 0) return 0;
+    value = value >>> (64 - width);
+    return value;
+  endfunction
+
+  task automatic test_arithmetic();
+    bit [15:0] example_angle;
+    longint example_mag;
+    $display("loop arithmetic: DIV and ANGLE/MAG against the specification");
+    // Worked examples of the specification, for the reference itself
+    loop_ref_pkg::cordic(3 << 20, 4 << 20, 1'b0, example_angle, example_mag);
+    if ($signed(example_angle) != 9673 || example_mag != 8633766)
+      fail("reference ANGLE/MAG(3 x 2^20, 4 x 2^20)");
+    loop_ref_pkg::cordic(-(3 << 20), 4 << 20, 1'b0, example_angle, example_mag);
+    if ($signed(example_angle) != -9673) fail("reference narrow ANGLE(-3 x 2^20, 4 x 2^20)");
+    loop_ref_pkg::cordic(-(3 << 20), 4 << 20, 1'b1, example_angle, example_mag);
+    if ($signed(example_angle) != 23095) fail("reference wide ANGLE(-3 x 2^20, 4 x 2^20)");
+    if (loop_ref_pkg::divide(1, 3) != 21845) fail("reference DIV(1, 3)");
+    if (loop_ref_pkg::log2_fixed(100) != 6803) fail("reference LOG(100)");
+
+    divide(1, 3);
+    divide(0, 0);
+    divide(0, 5);
+    divide(7, 7);
+    divide(1, 1);
+    divide((64'd1 << 40) - 1, (64'd1 << 40) - 1);
+    divide((64'd1 << 40) - 2, (64'd1 << 40) - 1);
+    divide(1, (64'd1 << 40) - 1);
+    for (int i = 0; i < 400; i++) begin
+      longint d = {$urandom, $urandom} >> (24 + $urandom_range(39));
+      longint n = (d == 0) ? 0 : ({$urandom, $urandom} >> 24) % (d + 1);
+      if ($urandom_range(9) == 0) n = d;
+      divide(n, d);
+    end
+
+    angle(3 << 20, 4 << 20, 1'b0);
+    angle(-(3 << 20), 4 << 20, 1'b0);
+    angle(-(3 << 20), 4 << 20, 1'b1);
+    angle(0, 0, 1'b0);
+    angle(0, 0, 1'b1);
+    angle(0, 1000, 1'b0);
+    angle(0, -1000, 1'b1);
+    angle(-1000, 0, 1'b0);
+    angle(-1000, 0, 1'b1);
+    angle(-(64'sd1 << 33), -(64'sd1 << 33), 1'b1);
+    angle((64'sd1 << 33) - 1, -(64'sd1 << 33), 1'b0);
+    for (int i = 0; i < 400; i++) begin
+      angle(random_signed(34), random_signed(34), $urandom_range(1));
+    end
+  endtask
+
+  // Tracking traffic: every record and update against the reference, and
+  // the time of each dump against the 300 cycles of the specification
+  task automatic test_tracking();
+    int target = records + TRACKING_DUMPS;
+    int records_before = records;
+    int updates_before = updates;
+    int dropped_before = dumps_dropped;
+    $display("tracking dumps on %0d channels", Tracked);
+    for (int c = 0; c < Tracked; c++) tr_started[c] = 1'b0;
+    dump_tracking = 1'b1;
+    while (records < target) begin
+      int size = $urandom_range(1, 12);
+      dump_burst = size;
+      repeat (size * 200 + $urandom_range(2000)) @(posedge clk);
+    end
+    while (dump_queue.size() != 0) @(posedge clk);
+    dump_tracking = 1'b0;
+    $display(
+        "records %0d, updates %0d, dropped %0d; carrier lock %0d, code lock %0d, bit sync %0d,",
+        records - records_before, updates - updates_before, dumps_dropped - dropped_before,
+        lock_records[0], lock_records[1], lock_records[2]);
+    $display("navigation bits %0d, estimator periods %0d, FLL steps %0d, bit syncs reached %0d",
+             nav_records, periods, fll_steps, syncs);
+    $display("longest dump seen at the ports %0d cycles (limit %0d)", dump_cycles_worst,
+             DumpCycleLimit);
+    if (dump_cycles_worst > DumpCycleLimit)
+      fail($sformatf("a dump took %0d cycles", dump_cycles_worst));
+    if (updates == 0 || lock_records[0] == 0 || lock_records[1] == 0 || lock_records[2] == 0 ||
+        nav_records == 0 || periods == 0 || fll_steps == 0)
+      fail("tracking stimulus left a branch of the loop processor unexercised");
+  endtask
 
   // Status reads at random channels, beyond CHANNELS as well
   always @(posedge clk) host_status_rd_ch <= KAP_CH_W'($urandom);
@@ -1201,6 +1653,8 @@ module tb_loop #(
       test_random();
       test_dump_queue();
     join
+    test_arithmetic();
+    test_tracking();
 
     // Reset in mid-traffic, then a commit in the first cycle after it
     dump_enable = 1'b1;
