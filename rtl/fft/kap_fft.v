@@ -230,6 +230,20 @@ module kap_fft #(
     end
   end
 
+  // Line addresses. Each stage takes its address from a register of its own,
+  // one cycle behind the stage before it. Free-running counters that all
+  // start at reset would be equal, and synthesis would join them into one
+  // register that drives the address pins of every line.
+  reg [FFT_STAGES*FFT_LINE_W-1:0] line_addr;
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      line_addr <= {(FFT_STAGES * FFT_LINE_W) {1'b0}};
+    end else begin
+      line_addr <= {line_addr[(FFT_STAGES-1)*FFT_LINE_W-1:0], time_now[FFT_LINE_W-1:0]};
+    end
+  end
+
   // Stage chain
   wire [FFT_STAGES-1:0] bf_in_valid;
   wire [FFT_STAGES*FFT_IDX_W-1:0] bf_in_pos;
@@ -310,7 +324,7 @@ module kap_fft #(
           .DELAY(DELAY)
       ) u_bf (
           .clk_core   (clk_core),
-          .rst_core_n (rst_core_n),
+          .bf_line_addr(line_addr[stage*FFT_LINE_W+:FFT_LINE_W]),
           .bf_in_valid(bf_in_valid[stage]),
           .bf_in_pos  (bf_in_pos[stage*FFT_IDX_W+:FFT_IDX_W]),
           .bf_in_re   (bf_in_re[stage*FFT_W+:FFT_W]),

@@ -4,12 +4,13 @@
 // In the second half the stage emits the sum of input and line and stores
 // their difference. A gap only runs through the line, and so does a 256-point
 // frame in the longer stages, because its positions never reach their half
-// bit. Every sample takes DELAY + 1 cycles either way.
+// bit. Every sample takes DELAY + 1 cycles either way. A line in RAM takes
+// its write address from the caller.
 module kap_fft_bf #(
     parameter DELAY = 1024
 ) (
     clk_core,
-    rst_core_n,
+    bf_line_addr,
     bf_in_valid,
     bf_in_pos,
     bf_in_re,
@@ -24,9 +25,9 @@ module kap_fft_bf #(
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk_core;
-  // Only a line in RAM has an address counter to reset
+  // Only a line in RAM has an address, and only as many bits as its depth
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire rst_core_n;
+  input wire [FFT_LINE_W-1:0] bf_line_addr;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire bf_in_valid;
   input wire [FFT_IDX_W-1:0] bf_in_pos;
@@ -82,21 +83,14 @@ module kap_fft_bf #(
       // cycles to the loop, so reads run three words ahead of the write.
       localparam [ADDR_W-1:0] READ_AHEAD = 3;
 
-      reg  [ADDR_W-1:0] wr_addr;
+      wire [ADDR_W-1:0] wr_addr;
       wire [ADDR_W-1:0] rd_addr;
       reg  [LINE_W-1:0] line_in_q;
       wire [LINE_W-1:0] ram_rd_data;
       reg  [LINE_W-1:0] ram_rd_q;
 
+      assign wr_addr = bf_line_addr[ADDR_W-1:0];
       assign rd_addr = wr_addr + READ_AHEAD;
-
-      always @(posedge clk_core or negedge rst_core_n) begin
-        if (!rst_core_n) begin
-          wr_addr <= {ADDR_W{1'b0}};
-        end else begin
-          wr_addr <= wr_addr + 1'b1;
-        end
-      end
 
       always @(posedge clk_core) begin
         line_in_q <= line_in;

@@ -2,7 +2,8 @@
 // Within each block of BLOCK samples, position k1*BLOCK/2 + k2*BLOCK/4 + n
 // takes W_BLOCK^(n*(k1+2*k2)); with RADIX2 set, the second half of a
 // 2,048-sample frame takes W_2048^n. The exponent addresses a quarter-wave
-// table, and the four products are registered before they are added.
+// table. The multipliers stop at carry-save form, and the four products are
+// registered before they are added.
 // Positions of a 256-point frame give exponent 0 where BLOCK is larger.
 module kap_fft_twiddle #(
     parameter BLOCK   = 1024,
@@ -63,6 +64,14 @@ module kap_fft_twiddle #(
   reg [3*DATA_W-1:0] data_q;
   wire signed [FFT_W-1:0] x_re;
   wire signed [FFT_W-1:0] x_im;
+  wire [FFT_PROD_W-1:0] re_re_sum;
+  wire [FFT_PROD_W-1:0] re_re_carry;
+  wire [FFT_PROD_W-1:0] im_im_sum;
+  wire [FFT_PROD_W-1:0] im_im_carry;
+  wire [FFT_PROD_W-1:0] re_im_sum;
+  wire [FFT_PROD_W-1:0] re_im_carry;
+  wire [FFT_PROD_W-1:0] im_re_sum;
+  wire [FFT_PROD_W-1:0] im_re_carry;
   reg signed [FFT_PROD_W-1:0] re_re_q;
   reg signed [FFT_PROD_W-1:0] im_im_q;
   reg signed [FFT_PROD_W-1:0] re_im_q;
@@ -145,12 +154,44 @@ module kap_fft_twiddle #(
   assign x_re = data_q[3*DATA_W-1-:FFT_W];
   assign x_im = data_q[2*DATA_W+FFT_W-1-:FFT_W];
 
-  // Products
+  // Products, carry-save and then added
+  kap_fft_mul u_re_re (
+      .clk_core (clk_core),
+      .mul_x    (x_re),
+      .mul_w    (w_re_q),
+      .mul_sum  (re_re_sum),
+      .mul_carry(re_re_carry)
+  );
+
+  kap_fft_mul u_im_im (
+      .clk_core (clk_core),
+      .mul_x    (x_im),
+      .mul_w    (w_im_q),
+      .mul_sum  (im_im_sum),
+      .mul_carry(im_im_carry)
+  );
+
+  kap_fft_mul u_re_im (
+      .clk_core (clk_core),
+      .mul_x    (x_re),
+      .mul_w    (w_im_q),
+      .mul_sum  (re_im_sum),
+      .mul_carry(re_im_carry)
+  );
+
+  kap_fft_mul u_im_re (
+      .clk_core (clk_core),
+      .mul_x    (x_im),
+      .mul_w    (w_re_q),
+      .mul_sum  (im_re_sum),
+      .mul_carry(im_re_carry)
+  );
+
   always @(posedge clk_core) begin
-    re_re_q <= x_re * w_re_q;
-    im_im_q <= x_im * w_im_q;
-    re_im_q <= x_re * w_im_q;
-    im_re_q <= x_im * w_re_q;
+    re_re_q <= re_re_sum + re_re_carry;
+    im_im_q <= im_im_sum + im_im_carry;
+    re_im_q <= re_im_sum + re_im_carry;
+    im_re_q <= im_re_sum + im_re_carry;
   end
 
   // Sums

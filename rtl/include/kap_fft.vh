@@ -21,8 +21,10 @@ localparam FFT_TW_INDEX_W = 11;
 localparam FFT_PROD_W = FFT_W + FFT_TW_W;
 localparam FFT_SUM_W = FFT_PROD_W + 1;
 
-// Delay lines of this length and longer sit in RAM
+// Delay lines of this length and longer sit in RAM. A line address has
+// FFT_LINE_W bits, enough for the longest line of FFT_N / 2 words.
 localparam FFT_RAM_DELAY_MIN = 64;
+localparam FFT_LINE_W = FFT_IDX_W - 1;
 
 // Frame descriptors. A descriptor lives from the frame's first input sample to
 // its first output sample, so at most 9 are in use with back-to-back 256-point
@@ -36,11 +38,11 @@ localparam FFT_IN_LAT = 1;
 localparam FFT_BF_LAT = 1;
 localparam FFT_SCALE_LAT = 1;
 localparam FFT_ROT_LAT = 1;
-localparam FFT_TW_LAT = 6;
+localparam FFT_TW_LAT = 7;
 localparam FFT_TW_UNITS = 5;
 localparam FFT_ROT_UNITS = 5;
 
-// Cycles from a frame's fft_in_first to its fft_out_first: 2,105 for 2,048-
+// Cycles from a frame's fft_in_first to its fft_out_first: 2,110 for 2,048-
 // and 256-point frames alike, in both engines. A 256-point frame runs through
 // the stages it does not use as plain delay, so sizes mix with no gap.
 localparam FFT_LATENCY = FFT_IN_LAT + (FFT_N - 1) + FFT_STAGES * (FFT_BF_LAT + FFT_SCALE_LAT) +

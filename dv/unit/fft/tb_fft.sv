@@ -672,6 +672,42 @@ module tb_fft;
     rst_core_n = 1'b1;
   endtask
 
+  // Twiddle multiplier on its own: its two rows add up to the exact product
+  localparam int MultiplierCases = 20000;
+  logic [FFT_W-1:0] mul_x = '0;
+  logic [FFT_TW_W-1:0] mul_w = '0;
+  logic [FFT_PROD_W-1:0] mul_sum;
+  logic [FFT_PROD_W-1:0] mul_carry;
+  bit multiplier_done = 1'b0;
+
+  kap_fft_mul u_mul (
+      .clk_core (clk_core),
+      .mul_x    (mul_x),
+      .mul_w    (mul_w),
+      .mul_sum  (mul_sum),
+      .mul_carry(mul_carry)
+  );
+
+  task automatic test_multiplier();
+    longint x;
+    longint w;
+    logic [FFT_PROD_W-1:0] product;
+    for (int i = 0; i < MultiplierCases; i++) begin
+      x = fft_model_uniform(int'(WordMin), int'(WordMax));
+      w = fft_model_uniform(-(1 << (FFT_TW_W - 1)), (1 << (FFT_TW_W - 1)) - 1);
+      if (i % 7 == 1) x = (fft_model_uniform(0, 1) != 0) ? WordMin : WordMax;
+      if (i % 5 == 2) w = (fft_model_uniform(0, 1) != 0) ? -(1 << (FFT_TW_W - 1)) : (1 << 14);
+      @(negedge clk_core);
+      mul_x = FFT_W'(x);
+      mul_w = FFT_TW_W'(w);
+      @(negedge clk_core);
+      product = FFT_PROD_W'(x * w);
+      check(FFT_PROD_W'(mul_sum + mul_carry) == product, $sformatf(
+            "multiplier: %0d x %0d gives %0d", x, w, $signed(FFT_PROD_W'(mul_sum + mul_carry))));
+    end
+    multiplier_done = 1'b1;
+  endtask
+
   // Main sequence
   initial begin
     errors = 0;
@@ -705,6 +741,7 @@ module tb_fft;
     fork
       drive(Forward);
       drive(Inverse);
+      test_multiplier();
     join_none
 
     // Ordinary frames leave the saturation flags clear
@@ -744,6 +781,7 @@ module tb_fft;
     wait_idle();
     check(!sat[Forward] && !sat[Inverse], "saturation flag set after the reset");
 
+    wait (multiplier_done);
     $display("tb_fft: SQNR by case, limit %.0f dB", MinSqnr);
     foreach (case_names[i]) begin
       $display("  %s frames %2d  min SQNR %6.1f dB", padded(case_names[i]),
