@@ -100,7 +100,7 @@ def verilator_build(run, options):
     os.makedirs(folder, exist_ok=True)
     command = shlex.split(options.verilator) + [
         "--binary", "--timing", "--assert", "--coverage", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-        "-O2", "-j", "2", "--Mdir", folder, "--top-module", run["top"], "-f", run["filelist"],
+        "-O2", "-j", str(options.build_jobs), "--Mdir", folder, "--top-module", run["top"], "-f", run["filelist"],
     ] + BUILD_PARAMS[run["build"]] + run["params"]
     with open(os.path.join(folder, "build.log"), "w") as log:
         code = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT)
@@ -154,6 +154,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--only", help="regular expression on run names")
     options = parser.parse_args()
+    options.build_jobs = 2
 
     runs = []
     for path in options.lists:
@@ -167,6 +168,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         if options.verilator:
             keys = sorted({build_key(r) for r in runs})
+            options.build_jobs = max(2, options.jobs // len(keys))
             built = dict(zip(keys, pool.map(lambda k: verilator_build(
                 {"filelist": k[0], "top": k[1], "build": k[2], "params": k[3].split()}, options), keys)))
             jobs = [pool.submit(run_verilator, r, options, built) for r in runs]
