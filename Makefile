@@ -17,7 +17,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 PYTHON    ?= python3
 
-.PHONY: all lint test test-unit test-top test-verilator elab synth synth-builds mutants clean
+.PHONY: all lint test test-model test-unit test-top test-verilator elab synth synth-builds mutants clean
 
 all: lint test elab
 
@@ -34,8 +34,13 @@ lint: | $(BUILD)
 	  $(SLANG) --quiet --top kap_bbp $$p -f rtl/kap_bbp.f || exit 1; \
 	done
 
-# Tests: unit testbenches and top-level regression on the simulator, then under Verilator
-test: test-unit test-top test-verilator
+# Tests: model self-test and unit testbenches, then the top-level regression on the
+# simulator beside the Verilator runs of the same testbench
+test: test-model test-unit
+	$(MAKE) -j2 test-top test-verilator
+
+test-model: | $(BUILD)
+	$(MAKE) -C dv/model selftest BUILD=$(abspath $(BUILD))
 
 test-unit: | $(BUILD)
 	$(PYTHON) dv/run_tests.py --sim "$(SIM_COMPILE) $(SIM_CACHE)" --random "$(SIM_RANDOM)" --build $(BUILD) --jobs $(JOBS) dv/tests/cases/units.list
@@ -45,7 +50,7 @@ test-top: | $(BUILD)
 	  --build $(BUILD) --jobs $(JOBS) dv/tests/cases/regression.list
 
 test-verilator: | $(BUILD)
-	$(PYTHON) dv/run_tests.py --verilator "$(VERILATOR)" --build $(BUILD) --jobs $(JOBS) dv/tests/cases/verilator.list
+	$(PYTHON) dv/run_tests.py --verilator "$(VERILATOR)" --build $(BUILD) --jobs $(JOBS) dv/tests/cases/verilator_ci.list
 
 # Elaboration: no unintended latch, loop, undriven or multiply driven net
 elab: | $(BUILD)

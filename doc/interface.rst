@@ -79,7 +79,9 @@ unknown length: every active channel gets its sample-loss flag, the SAMPLE_OVERF
 interrupt bit is set, and the era advances by one. The sample count cannot include the
 samples missed while the sample domain was in reset, so it continues from where it was.
 
-An access in the first cycle after a reset ends is served normally.
+An access in the first cycle after a reset ends is served normally. After ``rst_core_n``
+rises, samples from the third rising ``clk_sample`` edge on are taken; earlier ones may
+be dropped and are then not counted.
 
 Samples and the sample count
 ----------------------------
@@ -638,6 +640,8 @@ current run. A reconfigure or stop landing at the same epoch wins and the update
 discarded; a retune landing at that epoch applies it. An update is expected at epoch
 ``k + 1`` exactly when the dump closed at epoch ``k`` was written to the dump queue (not
 dropped) and was a full, non-first dump of the current run with a loop enabled. An expected update that is missing raises LOOP_LATE.
+An update is applied once. An update that arrives after its epoch is applied at the
+channel's following epoch if it still belongs to the current run.
 With every loop disabled (loop parameters 0, the reset value) a channel runs open loop on
 its configured words.
 
@@ -725,9 +729,12 @@ nothing.
 The shifts set the loop gains relative to the NCO units, so they depend on the sample
 rate. With ``N`` samples in a code period, a phase error of one 2^-16 cycle unit moves
 the carrier word by ``2^(K-16)``, which removes a fraction ``2^K x N / 2^32`` of that
-error per epoch. For GPS at 16 MSPS (``N`` about 16,000) a PLL of about 15 Hz with FLL
-assist uses PLL_K1 = 15, PLL_K2 = 8 and FLL_KF = 10, and DLL_KD = 7 gives a DLL of about
-1 Hz. Each doubling of the sample rate takes one off every shift. A typical set adds
+error per epoch. For GPS at 16 MSPS (``N`` about 16,000) the closed-loop tests use
+PLL_K1 = 15, PLL_K2 = 11 and FLL_KF = 10, and DLL_KD = 7, which removes about 6 % of the
+code error per epoch. With the FLL on, the FLL cancels the frequency step of the PLL's
+proportional term, so the phase error settles at about ``2^K2 / (2^K1 + 2^KF)`` per epoch,
+which is why PLL_K2 sits four below PLL_K1. Each doubling of the sample rate takes one off
+every shift. A typical set adds
 EST_LOG = 5, PLD_LOG = 2, CARR_ON = 13 (0.81), CARR_OFF = 10 (0.63), AID_RATIO = 43,577
 (1.023 MHz / 1575.42 MHz), CODE_ON = 30 and BS_K = 8.
 
@@ -839,7 +846,8 @@ steps left it.
    C/N0. With ``s = p_acc - n_acc``: if ``s <= 0`` or ``n_acc = 0``, ``cn0 = 0``;
    otherwise ``cn0 = ((LOG(s) - LOG(n_acc)) x 771) >>> 10 + 7680``, limited to 0 and
    65,535. This is 10 log10 of the signal-to-noise power ratio per dump plus 30 dB for the
-   1 ms period, in Q8.8.
+   1 ms period, in Q8.8. With 4-bit samples the mean estimate after carrier lock is within
+   1 dB of the signal's C/N0, and each estimate over 16 or more dumps within 4 dB.
 
    Code lock. If CODE_ON is 0, ``code_lock = 0``. Otherwise ``code_lock`` is set when
    ``cn0 >= CODE_ON x 256`` and cleared when ``cn0 < CODE_ON x 256 - 512``, and is kept
@@ -868,12 +876,12 @@ steps left it.
    positive when the signal is ahead of the prompt replica.
 
 6. Bit synchronization and navigation bits. ``B`` is 20, or 10 with BIT_LEN = 1. First
-   ``phase = phase + 1``, or 0 if that reaches ``B``. A transition is seen when
+   ``phase = phase + 1``, or 0 if that is ``B`` or more (a retune may shorten ``B``). A transition is seen when
    ``prev_ok`` is 1 and the sign bits of ``ir`` and ``prev_i`` differ.
 
    If ``bit_sync`` is 0, ``carr_lock`` (after step 2) is 1, BS_K is not 0 and a
-   transition is seen, then ``hist[phase]`` is incremented (saturating at 15). If now
-   ``hist[phase] >= BS_K`` and ``2 x hist[j] < hist[phase]`` for every other ``j`` of the
+   transition is seen, then ``hist[phase]`` is incremented (saturating at 15). After such
+   an increment, and only then, if ``hist[phase] >= BS_K`` and ``2 x hist[j] < hist[phase]`` for every other ``j`` of the
    20 bins, then ``bit_sync = 1`` and ``bit_start = phase``.
 
    If ``bit_sync`` is 1 (including a sync reached just now), then ``nav_acc = PI`` when
