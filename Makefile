@@ -70,7 +70,7 @@ synth-builds: | $(BUILD)
 	$(call synth_build,no_fine,HAS_FINE_FREQ=0)
 
 # Mutants: deliberate one-line faults on copies, each run against its test
-MUTANT_UNITS ?= cgen sp common
+MUTANT_UNITS ?= common sp cgen corr loop host fft
 
 mutants: | $(BUILD)
 	$(PYTHON) dv/mutants/run.py --sim "$(SIM_COMPILE)" --random="$(SIM_RANDOM)" \

@@ -34,7 +34,7 @@ def make_copy(root, folder):
     if os.path.exists(folder):
         shutil.rmtree(folder)
     os.makedirs(folder)
-    for part in ("rtl", "dv"):
+    for part in ("rtl", "dv", "sw"):
         shutil.copytree(os.path.join(root, part), os.path.join(folder, part),
                         ignore=shutil.ignore_patterns("__pycache__"))
 
