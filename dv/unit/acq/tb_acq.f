@@ -1,0 +1,14 @@
+-f rtl/common/kap_common.f
+-f rtl/cgen/kap_cgen.f
+-f rtl/fft/kap_fft.f
+-f rtl/acq/kap_acq.f
+dv/checkers/kap_fifo_chk.sv
+dv/checkers/kap_binds_common.sv
+dv/checkers/kap_async_fifo_chk.sv
+dv/checkers/kap_fft_chk.sv
+dv/checkers/kap_binds_fft.sv
+dv/checkers/kap_cgen_chk.sv
+dv/checkers/kap_binds_cgen.sv
+dv/checkers/kap_acq_chk.sv
+dv/checkers/kap_binds_acq.sv
+dv/unit/acq/tb_acq.sv

@@ -1,0 +1,340 @@
+// Forward engine output side. A code FFT frame is rounded to a quarter,
+// saturated to 16 bits and written into its half of the code spectrum RAM
+// while the largest component is tracked; its bit length becomes the code
+// exponent. A correlation frame is
+// multiplied by the conjugate spectrum of its code, shifted down by that
+// exponent with rounding and saturated to the inverse engine's 20 bits.
+module kap_acq_xspec (
+    clk_core,
+    rst_core_n,
+    acq_fw_push,
+    acq_fw_tag,
+    fft_fwd_valid,
+    fft_fwd_first,
+    fft_fwd_short,
+    fft_fwd_index,
+    fft_fwd_re,
+    fft_fwd_im,
+    acq_inv_valid,
+    acq_inv_first,
+    acq_inv_re,
+    acq_inv_im,
+    acq_iv_push,
+    acq_iv_tag,
+    acq_code_done
+);
+
+  // Each module uses only part of the shared definitions
+  /* verilator lint_off UNUSEDPARAM */
+  `include "kap_acq.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam PROD_W = ACQ_FFT_W + ACQ_SPEC_W;
+  localparam SUM_W = PROD_W + 1;
+  localparam ROUND_W = SUM_W + 1;
+  localparam ABS_W = ACQ_SPEC_W + 1;
+  localparam SPEC_AW = ACQ_IDX_W + 1;
+  localparam SPEC_DEPTH = 2 * ACQ_N;
+  localparam [ACQ_IDX_W-1:0] COUNT_LAST = 11'd2047;
+  localparam signed [ACQ_FFT_W-1:0] SPEC_MAX = 20'sd32767;
+  localparam signed [ACQ_FFT_W-1:0] SPEC_MIN = -20'sd32768;
+  localparam signed [ACQ_FFT_W-1:0] SPEC_HALF = 20'sd2;
+  localparam signed [ROUND_W-1:0] OUT_MAX = 524287;
+  localparam signed [ROUND_W-1:0] OUT_MIN = -524288;
+
+  input wire clk_core;
+  input wire rst_core_n;
+  input wire acq_fw_push;
+  input wire [ACQ_FW_W-1:0] acq_fw_tag;
+  input wire fft_fwd_valid;
+  input wire fft_fwd_first;
+  input wire fft_fwd_short;
+  input wire [ACQ_IDX_W-1:0] fft_fwd_index;
+  input signed [ACQ_FFT_W-1:0] fft_fwd_re;
+  input signed [ACQ_FFT_W-1:0] fft_fwd_im;
+  output reg acq_inv_valid;
+  output reg acq_inv_first;
+  output reg signed [ACQ_FFT_W-1:0] acq_inv_re;
+  output reg signed [ACQ_FFT_W-1:0] acq_inv_im;
+  output reg acq_iv_push;
+  output reg [ACQ_IV_W-1:0] acq_iv_tag;
+  output reg acq_code_done;
+
+  wire long_valid;
+  wire long_first;
+  wire unused_tag_full;
+  wire unused_tag_empty;
+  wire [ACQ_FW_W-1:0] tag_head;
+  wire [ACQ_TAG_AW:0] unused_tag_level;
+  wire frame_code_now;
+  wire frame_buf_now;
+  wire [ACQ_FT_W-1:0] frame_tag_now;
+  wire [ACQ_EXP_W-1:0] frame_exp_now;
+
+  // Frame context
+  reg frame_code;
+  reg frame_buf;
+  reg [ACQ_FT_W-1:0] frame_tag;
+  reg [ACQ_EXP_W-1:0] code_exp[0:1];
+  reg [ACQ_EXP_W-1:0] frame_exp;
+  reg [ACQ_EXP_W-1:0] exp_s1;
+  reg [ACQ_EXP_W-1:0] exp_s2;
+  reg [ACQ_EXP_W-1:0] exp_s3;
+  reg [ACQ_EXP_W-1:0] exp_s4;
+
+  // Code spectrum
+  reg code_valid_s1;
+  reg code_buf_s1;
+  reg [ACQ_IDX_W-1:0] code_index_s1;
+  reg [ACQ_IDX_W-1:0] code_count;
+  reg code_last_s1;
+  reg signed [ACQ_FFT_W-1:0] code_re_s1;
+  reg signed [ACQ_FFT_W-1:0] code_im_s1;
+  reg code_valid_s2;
+  reg code_last_s2;
+  reg code_buf_s2;
+  reg [ACQ_IDX_W-1:0] code_index_s2;
+  reg signed [ACQ_SPEC_W-1:0] spec_re;
+  reg signed [ACQ_SPEC_W-1:0] spec_im;
+  reg [ABS_W-1:0] code_max;
+  reg code_close_s3;
+
+  wire signed [ACQ_FFT_W-1:0] quarter_re;
+  wire signed [ACQ_FFT_W-1:0] quarter_im;
+  wire [ABS_W-1:0] spec_abs_re;
+  wire [ABS_W-1:0] spec_abs_im;
+  wire [ABS_W-1:0] spec_abs;
+  wire [ABS_W-1:0] code_max_now;
+
+  // Multiply
+  reg corr_valid_s1;
+  reg corr_first_s1;
+  reg signed [ACQ_FFT_W-1:0] x_re_s1;
+  reg signed [ACQ_FFT_W-1:0] x_im_s1;
+  reg corr_valid_s2;
+  reg corr_first_s2;
+  reg signed [PROD_W-1:0] rr_s2;
+  reg signed [PROD_W-1:0] ii_s2;
+  reg signed [PROD_W-1:0] ir_s2;
+  reg signed [PROD_W-1:0] ri_s2;
+  reg corr_valid_s3;
+  reg corr_first_s3;
+  reg signed [SUM_W-1:0] z_re_s3;
+  reg signed [SUM_W-1:0] z_im_s3;
+  reg corr_valid_s4;
+  reg corr_first_s4;
+  reg signed [ROUND_W-1:0] z_re_s4;
+  reg signed [ROUND_W-1:0] z_im_s4;
+
+  wire [ACQ_SPEC_W*2-1:0] spec_rd_data;
+  wire signed [ACQ_SPEC_W-1:0] c_re;
+  wire signed [ACQ_SPEC_W-1:0] c_im;
+  wire signed [ROUND_W-1:0] round_half;
+  wire signed [ROUND_W-1:0] shifted_re;
+  wire signed [ROUND_W-1:0] shifted_im;
+
+  // Frame tags
+  kap_fifo #(
+      .WIDTH (ACQ_FW_W),
+      .DEPTH (ACQ_TAG_DEPTH),
+      .ADDR_W(ACQ_TAG_AW)
+  ) u_tags (
+      .clk      (clk_core),
+      .rst_n    (rst_core_n),
+      .clear    (1'b0),
+      .push     (acq_fw_push),
+      .push_data(acq_fw_tag),
+      .full     (unused_tag_full),
+      .pop      (long_first),
+      .pop_data (tag_head),
+      .empty    (unused_tag_empty),
+      .level    (unused_tag_level)
+  );
+
+  assign long_valid = fft_fwd_valid && !fft_fwd_short;
+  assign long_first = long_valid && fft_fwd_first;
+  assign frame_code_now = long_first ? tag_head[FW_CODE_BIT] : frame_code;
+  assign frame_buf_now = long_first ? tag_head[FW_BUF_BIT] : frame_buf;
+  assign frame_tag_now = long_first ? tag_head[FW_TAG_LSB+:ACQ_FT_W] : frame_tag;
+  assign frame_exp_now = long_first ? code_exp[frame_buf_now] : frame_exp;
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      frame_code <= 1'b0;
+      frame_buf  <= 1'b0;
+      frame_tag  <= {ACQ_FT_W{1'b0}};
+      frame_exp  <= {ACQ_EXP_W{1'b0}};
+    end else if (long_first) begin
+      frame_code <= frame_code_now;
+      frame_buf  <= frame_buf_now;
+      frame_tag  <= frame_tag_now;
+      frame_exp  <= frame_exp_now;
+    end
+  end
+
+  // Code spectrum write and peak
+  assign quarter_re = (code_re_s1 + SPEC_HALF) >>> ACQ_SPEC_SHIFT;
+  assign quarter_im = (code_im_s1 + SPEC_HALF) >>> ACQ_SPEC_SHIFT;
+  assign spec_abs_re = spec_re[ACQ_SPEC_W-1] ? -{spec_re[ACQ_SPEC_W-1], spec_re} :
+      {spec_re[ACQ_SPEC_W-1], spec_re};
+  assign spec_abs_im = spec_im[ACQ_SPEC_W-1] ? -{spec_im[ACQ_SPEC_W-1], spec_im} :
+      {spec_im[ACQ_SPEC_W-1], spec_im};
+  assign spec_abs = (spec_abs_re > spec_abs_im) ? spec_abs_re : spec_abs_im;
+  assign code_max_now = (spec_abs > code_max) ? spec_abs : code_max;
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      code_valid_s1 <= 1'b0;
+      code_last_s1 <= 1'b0;
+      code_valid_s2 <= 1'b0;
+      code_last_s2 <= 1'b0;
+      code_count <= {ACQ_IDX_W{1'b0}};
+      code_max <= {ABS_W{1'b0}};
+      code_close_s3 <= 1'b0;
+      code_exp[0] <= {ACQ_EXP_W{1'b0}};
+      code_exp[1] <= {ACQ_EXP_W{1'b0}};
+      acq_code_done <= 1'b0;
+    end else begin
+      code_valid_s1 <= long_valid && frame_code_now;
+      code_last_s1  <= long_valid && frame_code_now && (code_count == COUNT_LAST);
+      code_valid_s2 <= code_valid_s1;
+      code_last_s2  <= code_last_s1;
+      if (long_valid && frame_code_now) begin
+        code_count <= long_first ? 11'd1 : code_count + 1'b1;
+      end
+      if (code_valid_s2) begin
+        code_max <= code_last_s2 ? {ABS_W{1'b0}} : code_max_now;
+      end
+      code_close_s3 <= code_valid_s2 && code_last_s2;
+      if (code_valid_s2 && code_last_s2) begin
+        code_exp[code_buf_s2] <= bit_length(code_max_now);
+      end
+      acq_code_done <= code_close_s3;
+    end
+  end
+
+  always @(posedge clk_core) begin
+    code_buf_s1 <= frame_buf_now;
+    code_index_s1 <= fft_fwd_index;
+    code_re_s1 <= fft_fwd_re;
+    code_im_s1 <= fft_fwd_im;
+    code_buf_s2 <= code_buf_s1;
+    code_index_s2 <= code_index_s1;
+    spec_re <= sat16(quarter_re);
+    spec_im <= sat16(quarter_im);
+  end
+
+  kap_ram_1r1w #(
+      .WIDTH (2 * ACQ_SPEC_W),
+      .DEPTH (SPEC_DEPTH),
+      .ADDR_W(SPEC_AW)
+  ) u_spectrum (
+      .clk    (clk_core),
+      .wr_en  (code_valid_s2),
+      .wr_addr({code_buf_s2, code_index_s2}),
+      .wr_data({spec_im, spec_re}),
+      .rd_en  (long_valid && !frame_code_now),
+      .rd_addr({frame_buf_now, fft_fwd_index}),
+      .rd_data(spec_rd_data)
+  );
+
+  // Conjugate multiply
+  assign c_re = spec_rd_data[0+:ACQ_SPEC_W];
+  assign c_im = spec_rd_data[ACQ_SPEC_W+:ACQ_SPEC_W];
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      corr_valid_s1 <= 1'b0;
+      corr_first_s1 <= 1'b0;
+      corr_valid_s2 <= 1'b0;
+      corr_first_s2 <= 1'b0;
+      corr_valid_s3 <= 1'b0;
+      corr_first_s3 <= 1'b0;
+      corr_valid_s4 <= 1'b0;
+      corr_first_s4 <= 1'b0;
+      acq_inv_valid <= 1'b0;
+      acq_inv_first <= 1'b0;
+      acq_iv_push   <= 1'b0;
+    end else begin
+      corr_valid_s1 <= long_valid && !frame_code_now;
+      corr_first_s1 <= long_first && !frame_code_now;
+      corr_valid_s2 <= corr_valid_s1;
+      corr_first_s2 <= corr_first_s1;
+      corr_valid_s3 <= corr_valid_s2;
+      corr_first_s3 <= corr_first_s2;
+      corr_valid_s4 <= corr_valid_s3;
+      corr_first_s4 <= corr_first_s3;
+      acq_inv_valid <= corr_valid_s4;
+      acq_inv_first <= corr_first_s4;
+      acq_iv_push   <= corr_first_s4;
+    end
+  end
+
+  always @(posedge clk_core) begin
+    x_re_s1 <= fft_fwd_re;
+    x_im_s1 <= fft_fwd_im;
+    exp_s1  <= frame_exp_now;
+    exp_s2  <= exp_s1;
+    exp_s3  <= exp_s2;
+    exp_s4  <= exp_s3;
+    rr_s2   <= x_re_s1 * c_re;
+    ii_s2   <= x_im_s1 * c_im;
+    ir_s2   <= x_im_s1 * c_re;
+    ri_s2   <= x_re_s1 * c_im;
+    z_re_s3 <= rr_s2 + ii_s2;
+    z_im_s3 <= ir_s2 - ri_s2;
+    z_re_s4 <= z_re_s3 + round_half;
+    z_im_s4 <= z_im_s3 + round_half;
+  end
+
+  assign round_half = (exp_s3 == {ACQ_EXP_W{1'b0}}) ? {ROUND_W{1'b0}} :
+      ({{(ROUND_W - 1) {1'b0}}, 1'b1} <<< (exp_s3 - 1'b1));
+  assign shifted_re = z_re_s4 >>> exp_s4;
+  assign shifted_im = z_im_s4 >>> exp_s4;
+
+  always @(posedge clk_core) begin
+    acq_inv_re <= sat20(shifted_re);
+    acq_inv_im <= sat20(shifted_im);
+    acq_iv_tag <= {exp_s4, frame_tag};
+  end
+
+  function signed [ACQ_SPEC_W-1:0] sat16;
+    input signed [ACQ_FFT_W-1:0] value;
+    begin
+      if (value > SPEC_MAX) begin
+        sat16 = SPEC_MAX[ACQ_SPEC_W-1:0];
+      end else if (value < SPEC_MIN) begin
+        sat16 = SPEC_MIN[ACQ_SPEC_W-1:0];
+      end else begin
+        sat16 = value[ACQ_SPEC_W-1:0];
+      end
+    end
+  endfunction
+
+  function signed [ACQ_FFT_W-1:0] sat20;
+    input signed [ROUND_W-1:0] value;
+    begin
+      if (value > OUT_MAX) begin
+        sat20 = OUT_MAX[ACQ_FFT_W-1:0];
+      end else if (value < OUT_MIN) begin
+        sat20 = OUT_MIN[ACQ_FFT_W-1:0];
+      end else begin
+        sat20 = value[ACQ_FFT_W-1:0];
+      end
+    end
+  endfunction
+
+  function [ACQ_EXP_W-1:0] bit_length;
+    input [ABS_W-1:0] value;
+    integer k;
+    begin
+      bit_length = {ACQ_EXP_W{1'b0}};
+      for (k = 0; k < ABS_W; k = k + 1) begin
+        if (value[k]) begin
+          bit_length = k[ACQ_EXP_W-1:0] + 1'b1;
+        end
+      end
+    end
+  endfunction
+
+endmodule

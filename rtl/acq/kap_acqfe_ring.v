@@ -1,0 +1,363 @@
+// Snapshot ring of 20,480 samples in 5,120 words, with a marker per 512-sample
+// segment (sample count of its first input sample and its power). A hold
+// freezes the ring at the first segment boundary where it is valid; the
+// snapshot then starts at the next write position, and the marker read at
+// that boundary gives T_s. While frozen the single RAM port serves the coarse
+// reader first and the fine stage second, at addresses relative to the
+// snapshot start.
+module kap_acqfe_ring (
+    clk_core,
+    rst_core_n,
+    acq_in_valid,
+    acq_in_i,
+    acq_in_q,
+    acq_in_restart,
+    acq_in_first,
+    acq_in_era,
+    acq_hold,
+    acq_ring_valid,
+    acq_ring_frozen,
+    acq_release,
+    acq_snap_ts,
+    acq_snap_start,
+    acq_snap_era,
+    acq_snap_power,
+    acq_rd_c_req,
+    acq_rd_c_addr,
+    acq_rd_c_gnt,
+    acq_rd_f_req,
+    acq_rd_f_addr,
+    acq_rd_f_gnt,
+    acq_rd_c_valid,
+    acq_rd_f_valid,
+    acq_rd_data
+);
+
+  // Each module uses only part of the shared definitions
+  /* verilator lint_off UNUSEDPARAM */
+  `include "kap_acq.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam LANE_W = 2;
+  localparam [LANE_W-1:0] LANE_LAST = 2'd3;
+  localparam [ACQ_SEG_WORD_W-1:0] SEG_WORD_LAST = 7'd127;
+  localparam [ACQ_SEG_AW-1:0] SEG_LAST = ACQ_SEGS - 1;
+  localparam [ACQ_SEG_AW-1:0] SEGS_FULL = ACQ_SEGS;
+  localparam POW_W = 2 * ACQ_SMP_W;
+  localparam P_W = POW_W + 1;
+  localparam DELTA_W = ACQ_SEG_POWER_W + 1;
+  localparam SUM_W = ACQ_RING_AW + 1;
+  localparam [SUM_W-1:0] RING_WORDS = ACQ_RING_WORDS;
+  localparam INFO_W = 2;
+  localparam [INFO_W-1:0] INFO_READY = 2'd3;
+
+  input wire clk_core;
+  input wire rst_core_n;
+  input wire acq_in_valid;
+  input signed [ACQ_SMP_W-1:0] acq_in_i;
+  input signed [ACQ_SMP_W-1:0] acq_in_q;
+  input wire acq_in_restart;
+  input wire [ACQ_COUNT_W-1:0] acq_in_first;
+  input wire [ACQ_ERA_W-1:0] acq_in_era;
+  input wire acq_hold;
+  output wire acq_ring_valid;
+  output wire acq_ring_frozen;
+  output reg acq_release;
+  output reg [ACQ_COUNT_W-1:0] acq_snap_ts;
+  output reg [ACQ_COUNT_W-1:0] acq_snap_start;
+  output reg [ACQ_ERA_W-1:0] acq_snap_era;
+  output reg [ACQ_POWER_W-1:0] acq_snap_power;
+  input wire acq_rd_c_req;
+  input wire [ACQ_RING_AW-1:0] acq_rd_c_addr;
+  output wire acq_rd_c_gnt;
+  input wire acq_rd_f_req;
+  input wire [ACQ_RING_AW-1:0] acq_rd_f_addr;
+  output wire acq_rd_f_gnt;
+  output reg acq_rd_c_valid;
+  output reg acq_rd_f_valid;
+  output wire [ACQ_WORD_W-1:0] acq_rd_data;
+
+  // Power stages
+  reg valid_s1;
+  reg [ACQ_IQ_W-1:0] sample_s1;
+  reg restart_s1;
+  reg [ACQ_COUNT_W-1:0] first_s1;
+  reg [ACQ_ERA_W-1:0] era_s1;
+  reg [POW_W-1:0] i_sq_s1;
+  reg [POW_W-1:0] q_sq_s1;
+  reg valid_s2;
+  reg [ACQ_IQ_W-1:0] sample_s2;
+  reg restart_s2;
+  reg [ACQ_COUNT_W-1:0] first_s2;
+  reg [ACQ_ERA_W-1:0] era_s2;
+  reg [P_W-1:0] power_s2;
+
+  // Writer
+  reg active;
+  reg frozen;
+  reg [INFO_W-1:0] info_count;
+  reg [LANE_W-1:0] lane;
+  reg [ACQ_SEG_WORD_W-1:0] seg_word;
+  reg [ACQ_SEG_AW-1:0] seg_index;
+  reg [ACQ_SEG_AW-1:0] segs_done;
+  reg [3*ACQ_IQ_W-1:0] pack;
+  reg [ACQ_SEG_POWER_W-1:0] seg_power;
+  reg [ACQ_COUNT_W-1:0] seg_first;
+  reg [ACQ_COUNT_W-1:0] run_start;
+  reg [ACQ_ERA_W-1:0] run_era;
+  reg [ACQ_SEG_AW-1:0] snap_seg;
+
+  // Segment close
+  reg close_s1;
+  reg close_wrapped_s1;
+  reg close_freeze_s1;
+  reg [ACQ_SEG_AW-1:0] close_index_s1;
+  reg [ACQ_SEG_POWER_W-1:0] close_power_s1;
+  reg [ACQ_COUNT_W-1:0] close_first_s1;
+  reg close_s2;
+  reg close_freeze_s2;
+  reg signed [DELTA_W-1:0] delta_s2;
+  reg [ACQ_SEG_POWER_W-1:0] old_power;
+  reg [ACQ_POWER_W-1:0] total;
+
+  wire write_sample;
+  wire start_run;
+  wire word_done;
+  wire seg_done;
+  wire [ACQ_SEG_AW-1:0] segs_next;
+  wire [ACQ_SEG_AW-1:0] seg_index_next;
+  wire [ACQ_SEG_POWER_W-1:0] seg_power_sum;
+  wire [ACQ_COUNT_W-1:0] seg_first_now;
+
+  wire ring_wr_en;
+  wire [ACQ_RING_AW-1:0] ring_wr_addr;
+  wire [ACQ_WORD_W-1:0] ring_wr_data;
+  wire read_any;
+  wire [ACQ_RING_AW-1:0] read_rel;
+  wire [SUM_W-1:0] read_sum;
+  wire [SUM_W-1:0] read_wrap;
+  wire [ACQ_RING_AW-1:0] read_addr;
+  wire ram_en;
+  wire [ACQ_RING_AW-1:0] ram_addr;
+
+  wire [ACQ_MARK_W-1:0] mark_rd_data;
+
+  // Sample power
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s1 <= acq_in_valid;
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always @(posedge clk_core) begin
+    sample_s1 <= {acq_in_q, acq_in_i};
+    restart_s1 <= acq_in_restart;
+    first_s1 <= acq_in_first;
+    era_s1 <= acq_in_era;
+    i_sq_s1 <= acq_in_i * acq_in_i;
+    q_sq_s1 <= acq_in_q * acq_in_q;
+    sample_s2 <= sample_s1;
+    restart_s2 <= restart_s1;
+    first_s2 <= first_s1;
+    era_s2 <= era_s1;
+    power_s2 <= {1'b0, i_sq_s1} + {1'b0, q_sq_s1};
+  end
+
+  // Writer position
+  assign start_run = valid_s2 && restart_s2 && !frozen;
+  assign write_sample = valid_s2 && (start_run || (active && !frozen));
+  assign word_done = write_sample && (start_run ? 1'b0 : (lane == LANE_LAST));
+  assign seg_done = word_done && (seg_word == SEG_WORD_LAST);
+  assign segs_next = (segs_done == SEGS_FULL) ? SEGS_FULL : segs_done + 1'b1;
+  assign seg_index_next = (seg_index == SEG_LAST) ? {ACQ_SEG_AW{1'b0}} : seg_index + 1'b1;
+  assign seg_power_sum = (start_run || ((lane == {LANE_W{1'b0}}) &&
+      (seg_word == {ACQ_SEG_WORD_W{1'b0}}))) ? {{(ACQ_SEG_POWER_W - P_W) {1'b0}}, power_s2} :
+      seg_power + {{(ACQ_SEG_POWER_W - P_W) {1'b0}}, power_s2};
+  assign seg_first_now = (start_run || ((lane == {LANE_W{1'b0}}) &&
+      (seg_word == {ACQ_SEG_WORD_W{1'b0}}))) ? first_s2 : seg_first;
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      active <= 1'b0;
+      frozen <= 1'b0;
+      info_count <= {INFO_W{1'b0}};
+      lane <= {LANE_W{1'b0}};
+      seg_word <= {ACQ_SEG_WORD_W{1'b0}};
+      seg_index <= {ACQ_SEG_AW{1'b0}};
+      segs_done <= {ACQ_SEG_AW{1'b0}};
+      snap_seg <= {ACQ_SEG_AW{1'b0}};
+      acq_release <= 1'b0;
+    end else begin
+      acq_release <= 1'b0;
+      if (frozen) begin
+        if (info_count != INFO_READY) begin
+          info_count <= info_count + 1'b1;
+        end
+        if (!acq_hold) begin
+          frozen <= 1'b0;
+          active <= 1'b0;
+          info_count <= {INFO_W{1'b0}};
+          acq_release <= 1'b1;
+        end
+      end else if (start_run) begin
+        active <= 1'b1;
+        lane <= 2'd1;
+        seg_word <= {ACQ_SEG_WORD_W{1'b0}};
+        seg_index <= {ACQ_SEG_AW{1'b0}};
+        segs_done <= {ACQ_SEG_AW{1'b0}};
+      end else if (write_sample) begin
+        lane <= lane + 1'b1;
+        if (word_done) begin
+          seg_word <= seg_word + 1'b1;
+        end
+        if (seg_done) begin
+          seg_index <= seg_index_next;
+          segs_done <= segs_next;
+          if (acq_hold && (segs_next == SEGS_FULL)) begin
+            frozen   <= 1'b1;
+            snap_seg <= seg_index_next;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk_core) begin
+    if (write_sample) begin
+      seg_power <= seg_power_sum;
+      seg_first <= seg_first_now;
+      case (start_run ? {LANE_W{1'b0}} : lane)
+        2'd0: pack[0+:ACQ_IQ_W] <= sample_s2;
+        2'd1: pack[ACQ_IQ_W+:ACQ_IQ_W] <= sample_s2;
+        default: pack[2*ACQ_IQ_W+:ACQ_IQ_W] <= sample_s2;
+      endcase
+    end
+    if (start_run) begin
+      run_start <= first_s2;
+      run_era   <= era_s2;
+    end
+  end
+
+  assign ring_wr_en   = word_done;
+  assign ring_wr_addr = {seg_index, seg_word};
+  assign ring_wr_data = {sample_s2, pack};
+
+  // Segment close: marker write, power total and the freeze
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      close_s1 <= 1'b0;
+      close_s2 <= 1'b0;
+      close_freeze_s1 <= 1'b0;
+      close_freeze_s2 <= 1'b0;
+      close_wrapped_s1 <= 1'b0;
+      old_power <= {ACQ_SEG_POWER_W{1'b0}};
+      total <= {ACQ_POWER_W{1'b0}};
+    end else begin
+      close_s1 <= seg_done;
+      close_s2 <= close_s1 && !start_run;
+      close_freeze_s1 <= seg_done && acq_hold && (segs_next == SEGS_FULL);
+      close_freeze_s2 <= close_freeze_s1;
+      if (seg_done) begin
+        close_wrapped_s1 <= (segs_next == SEGS_FULL);
+      end
+      if (start_run) begin
+        old_power <= {ACQ_SEG_POWER_W{1'b0}};
+        total <= {ACQ_POWER_W{1'b0}};
+      end else begin
+        if (close_s1) begin
+          old_power <= close_wrapped_s1 ? mark_rd_data[ACQ_COUNT_W+:ACQ_SEG_POWER_W] :
+              {ACQ_SEG_POWER_W{1'b0}};
+        end
+        if (close_s2) begin
+          total <= total + {{(ACQ_POWER_W - DELTA_W) {delta_s2[DELTA_W-1]}}, delta_s2};
+        end
+      end
+    end
+  end
+
+  always @(posedge clk_core) begin
+    if (seg_done) begin
+      close_index_s1 <= seg_index;
+      close_power_s1 <= seg_power_sum;
+      close_first_s1 <= seg_first_now;
+    end
+    delta_s2 <= {1'b0, close_power_s1} - {1'b0, old_power};
+  end
+
+  // Snapshot tags: T_s from the marker read at the close, the power two
+  // cycles later
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      acq_snap_ts <= {ACQ_COUNT_W{1'b0}};
+      acq_snap_start <= {ACQ_COUNT_W{1'b0}};
+      acq_snap_era <= {ACQ_ERA_W{1'b0}};
+      acq_snap_power <= {ACQ_POWER_W{1'b0}};
+    end else begin
+      if (close_freeze_s1) begin
+        acq_snap_ts <= mark_rd_data[0+:ACQ_COUNT_W];
+        acq_snap_start <= run_start;
+        acq_snap_era <= run_era;
+      end
+      if (close_freeze_s2) begin
+        acq_snap_power <= total + {{(ACQ_POWER_W - DELTA_W) {delta_s2[DELTA_W-1]}}, delta_s2};
+      end
+    end
+  end
+
+  kap_ram_1r1w #(
+      .WIDTH (ACQ_MARK_W),
+      .DEPTH (ACQ_SEGS),
+      .ADDR_W(ACQ_SEG_AW)
+  ) u_marks (
+      .clk    (clk_core),
+      .wr_en  (close_s1),
+      .wr_addr(close_index_s1),
+      .wr_data({close_power_s1, close_first_s1}),
+      .rd_en  (seg_done),
+      .rd_addr(seg_index_next),
+      .rd_data(mark_rd_data)
+  );
+
+  // Reads of a frozen snapshot
+  assign acq_rd_c_gnt = frozen && acq_rd_c_req;
+  assign acq_rd_f_gnt = frozen && acq_rd_f_req && !acq_rd_c_req;
+  assign read_any = acq_rd_c_gnt || acq_rd_f_gnt;
+  assign read_rel = acq_rd_c_req ? acq_rd_c_addr : acq_rd_f_addr;
+  assign read_sum = {1'b0, read_rel} + {1'b0, snap_seg, {ACQ_SEG_WORD_W{1'b0}}};
+  assign read_wrap = read_sum - RING_WORDS;
+  assign read_addr = read_wrap[SUM_W-1] ? read_sum[ACQ_RING_AW-1:0] : read_wrap[ACQ_RING_AW-1:0];
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      acq_rd_c_valid <= 1'b0;
+      acq_rd_f_valid <= 1'b0;
+    end else begin
+      acq_rd_c_valid <= acq_rd_c_gnt;
+      acq_rd_f_valid <= acq_rd_f_gnt;
+    end
+  end
+
+  assign ram_en   = frozen ? read_any : ring_wr_en;
+  assign ram_addr = frozen ? read_addr : ring_wr_addr;
+
+  kap_ram_sp #(
+      .WIDTH (ACQ_WORD_W),
+      .DEPTH (ACQ_RING_WORDS),
+      .ADDR_W(ACQ_RING_AW)
+  ) u_ring (
+      .clk    (clk_core),
+      .en     (ram_en),
+      .wr_en  (!frozen),
+      .addr   (ram_addr),
+      .wr_data(ring_wr_data),
+      .rd_data(acq_rd_data)
+  );
+
+  assign acq_ring_valid  = frozen || (active && (segs_done == SEGS_FULL));
+  assign acq_ring_frozen = frozen && (info_count == INFO_READY);
+
+endmodule
