@@ -5,4 +5,6 @@
 -f rtl/corr/kap_corr.f
 -f rtl/loop/kap_loop.f
 -f rtl/host/kap_host.f
+-f rtl/fft/kap_fft.f
+-f rtl/acq/kap_acq.f
 rtl/kap_bbp.v
