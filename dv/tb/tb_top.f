@@ -8,6 +8,7 @@ dv/checkers/kap_loop_chk.sv
 dv/checkers/kap_axil_chk.sv
 dv/checkers/kap_axis_chk.sv
 dv/checkers/kap_top_chk.sv
+dv/checkers/kap_acq_chk.sv
 dv/checkers/kap_binds_common.sv
 dv/checkers/kap_binds_sp.sv
 dv/checkers/kap_binds_cgen.sv
@@ -15,6 +16,7 @@ dv/checkers/kap_binds_corr.sv
 dv/checkers/kap_binds_loop.sv
 dv/checkers/kap_binds_host.sv
 dv/checkers/kap_binds_top.sv
+dv/checkers/kap_binds_acq.sv
 +incdir+dv/tb
 dv/tb/kap_tb_if.sv
 dv/tb/kap_tb_pkg.sv
@@ -26,3 +28,5 @@ dv/model/kap_track.c
 dv/model/kap_loop_model.c
 dv/model/kap_check.c
 dv/model/kap_dpi.c
+dv/model/kap_acq_model.c
+dv/model/kap_acq_dpi.c

@@ -380,6 +380,7 @@ module tb_top #(
 
   `include "kap_tb_tests.svh"
   `include "tb_loop_tests.svh"
+  `include "tb_acq_tests.svh"
 
   // Time limit: a hang is a failure
   initial begin
@@ -404,6 +405,7 @@ module tb_top #(
     #1;
     hold_resets();
     if (is_loop_test(test_name)) run_loop_test(test_name);
+    else if (is_acq_test(test_name)) run_acq_test(test_name);
     else run_test(test_name);
   end
 
