@@ -44,6 +44,9 @@ test-model: | $(BUILD)
 
 test-unit: | $(BUILD)
 	$(PYTHON) dv/run_tests.py --sim "$(SIM_COMPILE) $(SIM_CACHE)" --random "$(SIM_RANDOM)" --build $(BUILD) --jobs $(JOBS) dv/tests/cases/units.list
+	for b in default no_glonass no_fine; do \
+	  PYTHON=$(PYTHON) dv/unit/acq/run.sh "$(SIM_COMPILE) $(SIM_CACHE)" $(BUILD)/acq_unit/$$b $$b || exit 1; \
+	done
 
 test-top: | $(BUILD)
 	$(PYTHON) dv/run_tests.py --sim "$(SIM_COMPILE) $(SIM_CACHE)" --random "$(SIM_RANDOM)" \

@@ -1182,9 +1182,9 @@ set in ACQ_CODES, in ascending entry number. For each code it searches bins
 milliseconds ``m = 0`` to ``K - 1`` (``K`` = ACQ_NONCOH). Millisecond ``m`` uses snapshot
 samples ``2048 m`` to ``2048 m + 2047``. Every code yields exactly one result entry,
 detected or not, in code order. A rotator word is a frequency in units of
-2,048,000 / 2^32 Hz (2,097.152 words per Hz), so the default bins of IF -7 kHz to
-+7 kHz in 500 Hz steps are ``BIN_START = 0xFF20_0000`` (-14,680,064) and
-``BIN_STEP = 0x0010_0000``.
+2,048,000 / 2^32 Hz (2,097.152 words per Hz) relative to the IF, so the default 29
+bins from -7 kHz to +7 kHz in 500 Hz steps are ``BIN_START = 0xFF20_0000``
+(-14,680,064) and ``BIN_STEP = 0x0010_0000``.
 
 Correlation
 ~~~~~~~~~~~
@@ -1402,8 +1402,8 @@ spent waiting for the ring. A search of 32 codes, 29 bins and ``K = 4`` that sta
 the ring valid completes in at most 9,000,000 cycles, including the wait for a segment
 boundary.
 
-FFT saturation sets the sticky ACQ_STATUS.FFT_SAT bit and raises FFT_SAT once, and
-results are still reported. A write to ACQ_SAT_CLEAR clears the bit.
+FFT saturation sets the sticky ACQ_STATUS.FFT_SAT bit, which raises FFT_SAT as it
+sets, and results are still reported. A write to ACQ_SAT_CLEAR clears the bit.
 
 Acquisition registers
 ~~~~~~~~~~~~~~~~~~~~~
