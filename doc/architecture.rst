@@ -110,3 +110,13 @@ Each queued acquisition request carries every setting it needs, including the IF
 sample-rate word, captured when it is pushed. The code table stays shared, and a write to
 an entry that a running or queued request uses is refused, so a search never sees a code
 changed under it.
+
+The ring freezes on a 512-sample segment boundary, so the snapshot's first sample count
+comes from a small per-segment marker store instead of a search. This adds at most
+0.25 ms of waiting to a search, which the cold-search figure includes.
+
+The sequencer has no separate scan pass. The peak and the second peak are tracked while
+the non-coherent sums stream past, and the three non-coherent buffers rotate as the
+current bin, the best bin so far and the previous code's best bin, which firmware can
+read back. The code spectrum is one two-port RAM of 4,096 words, the same bits as the
+two 2,048-word halves of a double buffer.
