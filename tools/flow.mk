@@ -23,7 +23,10 @@ SYNTH_LISTS  ?= rtl/common/kap_common_macros.f rtl/kap_bbp.f
 SYNTH_KEEP   ?= kap_sp kap_corr kap_cgen kap_loop kap_host kap_acqfe kap_acqseq kap_fft
 # folder:top of each unit built alone
 SYNTH_UNITS  ?= sp:kap_sp cgen:kap_cgen corr:kap_corr loop:kap_loop host:kap_host \
-                fft:kap_fft acq:kap_acqfe
+                fft:kap_fft acq:kap_acqfe acq:kap_acqseq
+# other units' files that a unit built alone needs
+UNIT_LISTS_corr = rtl/cgen/kap_cgen.f
+UNIT_LISTS_acq  = rtl/fft/kap_fft.f
 
 # A run fails on a refused design or on a constraint that was not applied.
 # $(1): run, $(2): top, $(3): SDC, $(4): file lists, $(5): parameters, $(6): kept modules
@@ -38,7 +41,8 @@ synth_one = rm -f $(SYNTH_DIR)/$(1).*; \
 unit_folder = $(word 1,$(subst :, ,$(1)))
 unit_top    = $(word 2,$(subst :, ,$(1)))
 synth_unit  = $(call synth_one,$(call unit_top,$(1)),$(call unit_top,$(1)),syn/kap_unit.sdc,\
-	  rtl/common/kap_common_macros.f rtl/$(call unit_folder,$(1))/kap_$(call unit_folder,$(1)).f,,)
+	  rtl/common/kap_common_macros.f $(UNIT_LISTS_$(call unit_folder,$(1))) \
+	  rtl/$(call unit_folder,$(1))/kap_$(call unit_folder,$(1)).f,,)
 
 # $(1): build name, $(2): parameter overrides (NAME=VALUE)
 define synth_build
