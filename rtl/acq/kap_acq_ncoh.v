@@ -35,6 +35,7 @@ module kap_acq_ncoh (
   localparam SUMSQ_W = SQ_W + 1;
   localparam NC_W = ACQ_MAG_W + 1;
   localparam [ACQ_IDX_W-1:0] INDEX_LAST = 11'd2047;
+  localparam [ACQ_IDX_W-1:0] INDEX_WRAP1 = 11'd2046;
   localparam [ACQ_BUF_W-1:0] BUF0 = 2'd0;
   localparam [ACQ_BUF_W-1:0] BUF1 = 2'd1;
   localparam [ACQ_BUF_W-1:0] BUF2 = 2'd2;
@@ -109,6 +110,9 @@ module kap_acq_ncoh (
   reg [ACQ_BUF_W-1:0] buf_s2;
   reg valid_s3;
   reg [ACQ_IDX_W-1:0] index_s3;
+  reg first_s3;
+  reg last_s3;
+  reg wrap1_s3;
   reg [ACQ_MAG_W-1:0] sum_s3;
   reg last_ms_s3;
   reg [ACQ_BUF_W-1:0] buf_s3;
@@ -181,7 +185,7 @@ module kap_acq_ncoh (
       valid_s1 <= valid_s0;
       valid_s2 <= valid_s1;
       valid_s3 <= valid_s2;
-      acq_frame_done <= valid_s3 && (index_s3 == INDEX_LAST);
+      acq_frame_done <= valid_s3 && last_s3;
     end
   end
 
@@ -206,6 +210,11 @@ module kap_acq_ncoh (
     last_ms_s2 <= last_ms_s1;
     buf_s2 <= buf_s1;
     index_s3 <= index_s2;
+
+    // index_s3 fans out to every buffer, so its decodes are made from index_s2
+    first_s3 <= (index_s2 == {ACQ_IDX_W{1'b0}});
+    last_s3 <= (index_s2 == INDEX_LAST);
+    wrap1_s3 <= (index_s2 == INDEX_WRAP1);
     sum_s3 <= nc_sum[ACQ_MAG_W] ? {ACQ_MAG_W{1'b1}} : nc_sum[ACQ_MAG_W-1:0];
     last_ms_s3 <= last_ms_s2;
     buf_s3 <= buf_s2;
@@ -277,6 +286,9 @@ module kap_acq_ncoh (
       .rst_core_n    (rst_core_n),
       .acq_valid     (valid_s3 && last_ms_s3),
       .acq_index     (index_s3),
+      .acq_first     (first_s3),
+      .acq_last      (last_s3),
+      .acq_wrap1     (wrap1_s3),
       .acq_value     (sum_s3),
       .acq_done      (peak_done),
       .acq_peak      (peak_value),

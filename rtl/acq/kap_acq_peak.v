@@ -8,6 +8,9 @@ module kap_acq_peak (
     rst_core_n,
     acq_valid,
     acq_index,
+    acq_first,
+    acq_last,
+    acq_wrap1,
     acq_value,
     acq_done,
     acq_peak,
@@ -20,21 +23,31 @@ module kap_acq_peak (
   `include "kap_acq.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [ACQ_IDX_W-1:0] INDEX_LAST = 11'd2047;
-  localparam [ACQ_IDX_W-1:0] INDEX_WRAP1 = 11'd2046;
-  localparam [ACQ_IDX_W-1:0] DIST_MIN = 11'd3;
-  localparam [ACQ_IDX_W-1:0] DIST_MAX = 11'd2045;
 
   input wire clk_core;
   input wire rst_core_n;
   input wire acq_valid;
   input wire [ACQ_IDX_W-1:0] acq_index;
+  input wire acq_first;
+  input wire acq_last;
+  input wire acq_wrap1;
   input wire [ACQ_MAG_W-1:0] acq_value;
-  output reg acq_done;
-  output reg [ACQ_MAG_W-1:0] acq_peak;
-  output reg [ACQ_IDX_W-1:0] acq_peak_index;
-  output reg [ACQ_MAG_W-1:0] acq_second;
+  output wire acq_done;
+  output wire [ACQ_MAG_W-1:0] acq_peak;
+  output wire [ACQ_IDX_W-1:0] acq_peak_index;
+  output wire [ACQ_MAG_W-1:0] acq_second;
 
+  // Input stage
+  reg in_valid;
+  reg [ACQ_IDX_W-1:0] in_index;
+  reg [ACQ_MAG_W-1:0] in_value;
+  reg in_first;
+  reg in_last;
+  reg in_wrap1;
+  reg in_low;
+  reg [2:0] in_left;
+
+  // Tracker
   reg [ACQ_MAG_W-1:0] lag1;
   reg [ACQ_MAG_W-1:0] lag2;
   reg [ACQ_MAG_W-1:0] left_from0;
@@ -43,27 +56,49 @@ module kap_acq_peak (
   reg [ACQ_MAG_W-1:0] peak;
   reg [ACQ_IDX_W-1:0] peak_index;
   reg [ACQ_MAG_W-1:0] second;
+  reg peak_back1;
+  reg peak_back2;
+  reg peak_at0;
+  reg peak_at01;
   reg final_valid;
 
-  wire first;
   wire new_peak;
-  wire [ACQ_IDX_W-1:0] distance;
+  wire near;
+  wire wrapped;
   wire outside;
   wire [ACQ_MAG_W-1:0] left_best;
-  wire [ACQ_MAG_W-1:0] peak_next;
-  wire [ACQ_IDX_W-1:0] peak_index_next;
   wire [ACQ_MAG_W-1:0] second_next;
 
-  assign first = (acq_index == {ACQ_IDX_W{1'b0}});
-  assign new_peak = first || (acq_value > peak);
-  assign distance = acq_index - peak_index;
-  assign outside = (distance >= DIST_MIN) && (distance <= DIST_MAX);
-  assign left_best = (acq_index == INDEX_LAST) ? left_from2 :
-      (acq_index == INDEX_WRAP1) ? left_from1 : left_from0;
-  assign peak_next = new_peak ? acq_value : peak;
-  assign peak_index_next = new_peak ? acq_index : peak_index;
-  assign second_next = new_peak ? (first ? {ACQ_MAG_W{1'b0}} : left_best) :
-      ((outside && (acq_value > second)) ? acq_value : second);
+  // The sums and the index also drive the buffer RAMs, so the tracker takes its
+  // own copies. Index 0, 2,046 and 2,047 arrive decoded.
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      in_valid <= 1'b0;
+    end else begin
+      in_valid <= acq_valid;
+    end
+  end
+
+  always @(posedge clk_core) begin
+    in_index <= acq_index;
+    in_value <= acq_value;
+    in_first <= acq_first;
+    in_last <= acq_last;
+    in_wrap1 <= acq_wrap1;
+    in_low <= (acq_index <= 11'd1);
+    in_left[0] <= (acq_index >= 11'd2);
+    in_left[1] <= (acq_index >= 11'd3);
+    in_left[2] <= (acq_index >= 11'd4);
+  end
+
+  // The window test uses flags of where the peak was set, not its index
+  assign new_peak = in_first || (in_value > peak);
+  assign near = peak_back1 || peak_back2;
+  assign wrapped = (in_wrap1 && peak_at0) || (in_last && peak_at01);
+  assign outside = !near && !wrapped;
+  assign left_best = in_last ? left_from2 : (in_wrap1 ? left_from1 : left_from0);
+  assign second_next = new_peak ? (in_first ? {ACQ_MAG_W{1'b0}} : left_best) :
+      ((outside && (in_value > second)) ? in_value : second);
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -75,29 +110,43 @@ module kap_acq_peak (
       peak <= {ACQ_MAG_W{1'b0}};
       peak_index <= {ACQ_IDX_W{1'b0}};
       second <= {ACQ_MAG_W{1'b0}};
+      peak_back1 <= 1'b0;
+      peak_back2 <= 1'b0;
+      peak_at0 <= 1'b0;
+      peak_at01 <= 1'b0;
       final_valid <= 1'b0;
     end else begin
-      final_valid <= acq_valid && (acq_index == INDEX_LAST);
-      if (acq_valid) begin
-        lag1 <= acq_value;
-        lag2 <= lag1;
-        peak <= peak_next;
-        peak_index <= peak_index_next;
+      final_valid <= in_valid && in_last;
+      if (in_valid) begin
+        lag1   <= in_value;
+        lag2   <= lag1;
         second <= second_next;
+        if (new_peak) begin
+          peak <= in_value;
+          peak_index <= in_index;
+        end
+
+        // Peak set one or two values back, or at index 0 or 1
+        peak_back1 <= new_peak;
+        peak_back2 <= peak_back1;
+        if (new_peak) begin
+          peak_at0  <= in_first;
+          peak_at01 <= in_low;
+        end
 
         // Running maxima of indices up to this one minus 2
-        if (first) begin
+        if (in_first) begin
           left_from0 <= {ACQ_MAG_W{1'b0}};
           left_from1 <= {ACQ_MAG_W{1'b0}};
           left_from2 <= {ACQ_MAG_W{1'b0}};
         end else begin
-          if ((acq_index >= 11'd2) && (lag2 > left_from0)) begin
+          if (in_left[0] && (lag2 > left_from0)) begin
             left_from0 <= lag2;
           end
-          if ((acq_index >= 11'd3) && (lag2 > left_from1)) begin
+          if (in_left[1] && (lag2 > left_from1)) begin
             left_from1 <= lag2;
           end
-          if ((acq_index >= 11'd4) && (lag2 > left_from2)) begin
+          if (in_left[2] && (lag2 > left_from2)) begin
             left_from2 <= lag2;
           end
         end
@@ -105,21 +154,10 @@ module kap_acq_peak (
     end
   end
 
-  // Result of the stream
-  always @(posedge clk_core or negedge rst_core_n) begin
-    if (!rst_core_n) begin
-      acq_done <= 1'b0;
-      acq_peak <= {ACQ_MAG_W{1'b0}};
-      acq_peak_index <= {ACQ_IDX_W{1'b0}};
-      acq_second <= {ACQ_MAG_W{1'b0}};
-    end else begin
-      acq_done <= final_valid;
-      if (final_valid) begin
-        acq_peak <= peak;
-        acq_peak_index <= peak_index;
-        acq_second <= second;
-      end
-    end
-  end
+  // Result of the stream, held until the next stream's first value
+  assign acq_done = final_valid;
+  assign acq_peak = peak;
+  assign acq_peak_index = peak_index;
+  assign acq_second = second;
 
 endmodule

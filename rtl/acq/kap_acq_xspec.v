@@ -1,7 +1,8 @@
 // Forward engine output side. A code FFT frame is rounded to a quarter,
 // saturated to 16 bits and written into its half of the code spectrum RAM
-// while the largest component is tracked; its bit length becomes the code
-// exponent. A correlation frame is
+// while the bits of every component's magnitude are OR-ed together; the bit
+// length of that OR, which equals the bit length of the largest component,
+// becomes the code exponent a few cycles after the frame. A correlation frame is
 // multiplied by the conjugate spectrum of its code, shifted down by that
 // exponent with rounding and saturated to the inverse engine's 20 bits.
 module kap_acq_xspec (
@@ -96,15 +97,27 @@ module kap_acq_xspec (
   reg [ACQ_IDX_W-1:0] code_index_s2;
   reg signed [ACQ_SPEC_W-1:0] spec_re;
   reg signed [ACQ_SPEC_W-1:0] spec_im;
-  reg [ABS_W-1:0] code_max;
+  reg code_valid_s3;
+  reg code_last_s3;
+  reg code_buf_s3;
+  reg [ACQ_SPEC_W-1:0] flip_re_s3;
+  reg [ACQ_SPEC_W-1:0] flip_im_s3;
+  reg neg_re_s3;
+  reg neg_im_s3;
+  reg code_valid_s4;
+  reg code_last_s4;
+  reg code_buf_s4;
+  reg [ABS_W-1:0] abs_re_s4;
+  reg [ABS_W-1:0] abs_im_s4;
+  reg [ABS_W-1:0] code_bits;
   reg code_close_s3;
+  reg code_close_s5;
+  reg code_buf_s5;
+  reg [ABS_W-1:0] code_bits_s5;
 
   wire signed [ACQ_FFT_W-1:0] quarter_re;
   wire signed [ACQ_FFT_W-1:0] quarter_im;
-  wire [ABS_W-1:0] spec_abs_re;
-  wire [ABS_W-1:0] spec_abs_im;
-  wire [ABS_W-1:0] spec_abs;
-  wire [ABS_W-1:0] code_max_now;
+  wire [ABS_W-1:0] code_bits_now;
 
   // Multiply
   reg corr_valid_s1;
@@ -175,12 +188,7 @@ module kap_acq_xspec (
   // Code spectrum write and peak
   assign quarter_re = (code_re_s1 + SPEC_HALF) >>> ACQ_SPEC_SHIFT;
   assign quarter_im = (code_im_s1 + SPEC_HALF) >>> ACQ_SPEC_SHIFT;
-  assign spec_abs_re = spec_re[ACQ_SPEC_W-1] ? -{spec_re[ACQ_SPEC_W-1], spec_re} :
-      {spec_re[ACQ_SPEC_W-1], spec_re};
-  assign spec_abs_im = spec_im[ACQ_SPEC_W-1] ? -{spec_im[ACQ_SPEC_W-1], spec_im} :
-      {spec_im[ACQ_SPEC_W-1], spec_im};
-  assign spec_abs = (spec_abs_re > spec_abs_im) ? spec_abs_re : spec_abs_im;
-  assign code_max_now = (spec_abs > code_max) ? spec_abs : code_max;
+  assign code_bits_now = code_bits | abs_re_s4 | abs_im_s4;
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -189,8 +197,13 @@ module kap_acq_xspec (
       code_valid_s2 <= 1'b0;
       code_last_s2 <= 1'b0;
       code_count <= {ACQ_IDX_W{1'b0}};
-      code_max <= {ABS_W{1'b0}};
+      code_valid_s3 <= 1'b0;
+      code_last_s3 <= 1'b0;
+      code_bits <= {ABS_W{1'b0}};
       code_close_s3 <= 1'b0;
+      code_valid_s4 <= 1'b0;
+      code_last_s4 <= 1'b0;
+      code_close_s5 <= 1'b0;
       code_exp[0] <= {ACQ_EXP_W{1'b0}};
       code_exp[1] <= {ACQ_EXP_W{1'b0}};
       acq_code_done <= 1'b0;
@@ -202,12 +215,20 @@ module kap_acq_xspec (
       if (long_valid && frame_code_now) begin
         code_count <= long_first ? 11'd1 : code_count + 1'b1;
       end
-      if (code_valid_s2) begin
-        code_max <= code_last_s2 ? {ABS_W{1'b0}} : code_max_now;
+      code_valid_s3 <= code_valid_s2;
+      code_last_s3  <= code_last_s2;
+      code_valid_s4 <= code_valid_s3;
+      code_last_s4  <= code_last_s3;
+      if (code_valid_s4) begin
+        code_bits <= code_last_s4 ? {ABS_W{1'b0}} : code_bits_now;
       end
+
+      // The exponent is written two cycles after acq_code_done. The code gap keeps the
+      // code's first correlation frame well clear of that.
       code_close_s3 <= code_valid_s2 && code_last_s2;
-      if (code_valid_s2 && code_last_s2) begin
-        code_exp[code_buf_s2] <= bit_length(code_max_now);
+      code_close_s5 <= code_valid_s4 && code_last_s4;
+      if (code_close_s5) begin
+        code_exp[code_buf_s5] <= bit_length(code_bits_s5);
       end
       acq_code_done <= code_close_s3;
     end
@@ -222,6 +243,19 @@ module kap_acq_xspec (
     code_index_s2 <= code_index_s1;
     spec_re <= sat16(quarter_re);
     spec_im <= sat16(quarter_im);
+    code_buf_s3 <= code_buf_s2;
+    code_buf_s4 <= code_buf_s3;
+    code_buf_s5 <= code_buf_s4;
+    code_bits_s5 <= code_bits_now;
+
+    // Magnitudes in two steps: the sign bits also feed the spectrum RAM, so
+    // only the inversion sits behind them
+    flip_re_s3 <= spec_re ^ {ACQ_SPEC_W{spec_re[ACQ_SPEC_W-1]}};
+    flip_im_s3 <= spec_im ^ {ACQ_SPEC_W{spec_im[ACQ_SPEC_W-1]}};
+    neg_re_s3 <= spec_re[ACQ_SPEC_W-1];
+    neg_im_s3 <= spec_im[ACQ_SPEC_W-1];
+    abs_re_s4 <= {1'b0, flip_re_s3} + {{(ABS_W - 1) {1'b0}}, neg_re_s3};
+    abs_im_s4 <= {1'b0, flip_im_s3} + {{(ABS_W - 1) {1'b0}}, neg_im_s3};
   end
 
   kap_ram_1r1w #(

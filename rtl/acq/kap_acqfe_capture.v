@@ -72,9 +72,12 @@ module kap_acqfe_capture (
   // Serializer and front configuration in use
   reg ser_busy;
   reg [LANE_W-1:0] ser_lane;
+  reg ser_lane_last;
   reg [ACQ_WORD_W-1:0] ser_data;
   reg [ACQ_COUNT_W-1:0] ser_count;
+  reg [ACQ_COUNT_W-1:LANE_W] ser_block_next;
   reg ser_restart;
+  reg ser_restart_lane0;
   reg [ACQ_ERA_W-1:0] ser_era;
   reg first_block;
   reg restart_pending;
@@ -117,6 +120,8 @@ module kap_acqfe_capture (
   wire restart_block;
   wire restart_sample;
   wire [ACQ_COUNT_W-1:0] sample_count;
+  wire [ACQ_COUNT_W-1:0] sample_next;
+  wire [LANE_W-1:0] lane_next;
   wire [ACQ_PHASE_W-1:0] theta_now;
   wire [ACQ_PHASE_W-1:0] rho_now;
   wire [ACQ_PHASE_W:0] rho_sum;
@@ -177,7 +182,9 @@ module kap_acqfe_capture (
     if (!rst_core_n) begin
       ser_busy <= 1'b0;
       ser_lane <= {LANE_W{1'b0}};
+      ser_lane_last <= 1'b0;
       ser_restart <= 1'b0;
+      ser_restart_lane0 <= 1'b0;
       first_block <= 1'b1;
       restart_pending <= 1'b0;
       run_if <= {ACQ_PHASE_W{1'b0}};
@@ -187,7 +194,9 @@ module kap_acqfe_capture (
       if (load) begin
         ser_busy <= 1'b1;
         ser_lane <= {LANE_W{1'b0}};
+        ser_lane_last <= 1'b0;
         ser_restart <= restart_block;
+        ser_restart_lane0 <= restart_block;
         first_block <= 1'b0;
         restart_pending <= 1'b0;
         if (restart_block) begin
@@ -201,6 +210,8 @@ module kap_acqfe_capture (
         end
         if (ser_busy) begin
           ser_lane <= ser_lane + 1'b1;
+          ser_lane_last <= (ser_lane == LANE_LAST - 1'b1);
+          ser_restart_lane0 <= ser_restart && (ser_lane == LANE_LAST);
           if (ser_lane == LANE_LAST) begin
             ser_busy <= 1'b0;
           end
@@ -211,15 +222,22 @@ module kap_acqfe_capture (
 
   always @(posedge clk_core) begin
     if (load) begin
-      ser_data  <= hold_data;
+      ser_data <= hold_data;
       ser_count <= hold_count;
-      ser_era   <= hold_era;
+      ser_block_next <= hold_count[ACQ_COUNT_W-1:LANE_W] + 1'b1;
+      ser_era <= hold_era;
     end
   end
 
-  // Sample of this cycle; block tags are multiples of 8
-  assign restart_sample = ser_restart && (ser_lane == {LANE_W{1'b0}});
+  // Sample of this cycle; block tags are multiples of 8. The lane flags are
+  // kept as registers because they select the NCO and count words.
+  assign restart_sample = ser_restart_lane0;
   assign sample_count = {ser_count[ACQ_COUNT_W-1:LANE_W], ser_lane};
+  assign lane_next = ser_lane + 1'b1;
+
+  // Count after this sample: the block's next count is added at load, so only a select is left
+  assign sample_next = ser_lane_last ? {ser_block_next, {LANE_W{1'b0}}} :
+      {ser_count[ACQ_COUNT_W-1:LANE_W], lane_next};
   assign unused_count_lane = ser_count[LANE_W-1:0];
   assign lane_i = ser_data[ser_lane*ACQ_LANE_STRIDE+:ACQ_IN_W];
   assign lane_q = ser_data[ser_lane*ACQ_LANE_STRIDE+ACQ_IN_W+:ACQ_IN_W];
@@ -241,7 +259,7 @@ module kap_acqfe_capture (
         theta <= theta_now + run_if;
         rho   <= rho_sum[ACQ_PHASE_W-1:0];
         if (rho_sum[ACQ_PHASE_W]) begin
-          next_first <= sample_count + 1'b1;
+          next_first <= sample_next;
         end else begin
           next_first <= first_now;
         end

@@ -128,6 +128,7 @@ module kap_acqfe_ring (
   wire [ACQ_SEG_AW-1:0] seg_index_next;
   wire [ACQ_SEG_POWER_W-1:0] seg_power_sum;
   wire [ACQ_COUNT_W-1:0] seg_first_now;
+  wire seg_start;
 
   wire ring_wr_en;
   wire [ACQ_RING_AW-1:0] ring_wr_addr;
@@ -174,11 +175,11 @@ module kap_acqfe_ring (
   assign seg_done = word_done && (seg_word == SEG_WORD_LAST);
   assign segs_next = (segs_done == SEGS_FULL) ? SEGS_FULL : segs_done + 1'b1;
   assign seg_index_next = (seg_index == SEG_LAST) ? {ACQ_SEG_AW{1'b0}} : seg_index + 1'b1;
-  assign seg_power_sum = (start_run || ((lane == {LANE_W{1'b0}}) &&
-      (seg_word == {ACQ_SEG_WORD_W{1'b0}}))) ? {{(ACQ_SEG_POWER_W - P_W) {1'b0}}, power_s2} :
+  assign seg_start = restart_s2 || ((lane == {LANE_W{1'b0}}) &&
+      (seg_word == {ACQ_SEG_WORD_W{1'b0}}));
+  assign seg_power_sum = seg_start ? {{(ACQ_SEG_POWER_W - P_W) {1'b0}}, power_s2} :
       seg_power + {{(ACQ_SEG_POWER_W - P_W) {1'b0}}, power_s2};
-  assign seg_first_now = (start_run || ((lane == {LANE_W{1'b0}}) &&
-      (seg_word == {ACQ_SEG_WORD_W{1'b0}}))) ? first_s2 : seg_first;
+  assign seg_first_now = seg_start ? first_s2 : seg_first;
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -226,11 +227,15 @@ module kap_acqfe_ring (
     end
   end
 
+  // Segment sums and the word being packed load on every valid sample and
+  // take restart_s2 for start_run, so the freeze stays off their enables and
+  // selects. While frozen or outside a run they are never read before
+  // start_run reloads them.
   always @(posedge clk_core) begin
-    if (write_sample) begin
+    if (valid_s2) begin
       seg_power <= seg_power_sum;
       seg_first <= seg_first_now;
-      case (start_run ? {LANE_W{1'b0}} : lane)
+      case (restart_s2 ? {LANE_W{1'b0}} : lane)
         2'd0: pack[0+:ACQ_IQ_W] <= sample_s2;
         2'd1: pack[ACQ_IQ_W+:ACQ_IQ_W] <= sample_s2;
         default: pack[2*ACQ_IQ_W+:ACQ_IQ_W] <= sample_s2;
@@ -279,12 +284,11 @@ module kap_acqfe_ring (
     end
   end
 
+  // Read only in the cycle after seg_done
   always @(posedge clk_core) begin
-    if (seg_done) begin
-      close_index_s1 <= seg_index;
-      close_power_s1 <= seg_power_sum;
-      close_first_s1 <= seg_first_now;
-    end
+    close_index_s1 <= seg_index;
+    close_power_s1 <= seg_power_sum;
+    close_first_s1 <= seg_first_now;
     delta_s2 <= {1'b0, close_power_s1} - {1'b0, old_power};
   end
 
