@@ -453,16 +453,32 @@ int kap_acq_fine_accepts(const kap_acq_fine *fine, int bin) {
   return sqrt(fine->power[bin & 0xFF]) >= best - 2.0 * error;
 }
 
-// Dumps whose phase turns by more than 120 degrees from the one before: data-bit
-// flips where the signal is strong
+// Data-bit flips seen in the dumps where the signal is strong: the dumps are turned
+// back by the fine frequency, projected on their common axis, and the signs of the
+// clear ones (above half the mean size) are counted for changes
 int kap_acq_fine_sign_changes(const kap_acq_fine *fine) {
-  int changes = 0;
-  for (int d = 1; d < KAP_ACQ_FINE_DUMPS; d++) {
-    double ar = (double)fine->dump_re[d], ai = (double)fine->dump_im[d];
-    double br = (double)fine->dump_re[d - 1], bi = (double)fine->dump_im[d - 1];
-    double dot = ar * br + ai * bi;
-    double size = sqrt((ar * ar + ai * ai) * (br * br + bi * bi));
-    if (size > 0.0 && dot < -0.5 * size) changes++;
+  double re[KAP_ACQ_FINE_DUMPS], im[KAP_ACQ_FINE_DUMPS], proj[KAP_ACQ_FINE_DUMPS];
+  double step = 2.0 * M_PI * fine->bin_signed / (2.0 * KAP_ACQ_FINE_POINTS);
+  double sum_re = 0.0, sum_im = 0.0, mean = 0.0;
+  int changes = 0, last = 0;
+
+  for (int d = 0; d < KAP_ACQ_FINE_DUMPS; d++) {
+    double c = cos(step * d), s = sin(step * d);
+    re[d] = (double)fine->dump_re[d] * c + (double)fine->dump_im[d] * s;
+    im[d] = (double)fine->dump_im[d] * c - (double)fine->dump_re[d] * s;
+    sum_re += re[d] * re[d] - im[d] * im[d];
+    sum_im += 2.0 * re[d] * im[d];
+  }
+  double axis = atan2(sum_im, sum_re) / 2.0;
+  for (int d = 0; d < KAP_ACQ_FINE_DUMPS; d++) {
+    proj[d] = re[d] * cos(axis) + im[d] * sin(axis);
+    mean += fabs(proj[d]) / KAP_ACQ_FINE_DUMPS;
+  }
+  for (int d = 0; d < KAP_ACQ_FINE_DUMPS; d++) {
+    if (fabs(proj[d]) < 0.5 * mean) continue;
+    int sign = proj[d] > 0.0 ? 1 : -1;
+    if (last && sign != last) changes++;
+    last = sign;
   }
   return changes;
 }

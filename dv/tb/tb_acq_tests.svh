@@ -1110,10 +1110,10 @@ task automatic test_acq_front_snapshot();
   host.core_wait(2000);
   sample_reset_pulse(12);
   acq_era = 1;
-  host.expect_reg(REG_STATUS, 1, 32'h0000_000F, "era after a sample reset");
   acq_push_ok(tag[3], "snapshot 3");
   push_time[3] = acq_push_time;
   acq_wait_done(tag[3], 2_000_000, "snapshot 3", done_time);
+  host.expect_reg(REG_STATUS, 1, 32'h0000_000F, "era after a sample reset");
   acq_check_snapshot(acq_req[tag[3]], 1, push_time[3], push_time[3] + 6 * core_half, "snapshot 3",
                      ok);
   results.delete();
@@ -1715,8 +1715,20 @@ task automatic test_acq_abort_waiting();
   foreach (results[k]) acq_check_result(results[k], tag[1], k, "full queue", out);
   host.core_wait(2000);
   acq_status(status);
-  if (status[21:16] != 0)
-    fail($sformatf("%0d results of the aborted request appeared", status[21:16]));
+  if (status[21:16] != 0) begin
+    acq_words_t late;
+    acq_read_head(late);
+    fail($sformatf(
+         "%0d results appeared after the abort, the first of request %0d entry %0d",
+         status[21:16],
+         late[0][31:24],
+         late[0][12:8]
+         ));
+    while (status[21:16] != 0) begin
+      acq_pop();
+      acq_status(status);
+    end
+  end
   result_detail = $sformatf(", abort waiting for the ring %0d cycles, for room %0d cycles",
                             cycles_ring, cycles_queue);
   acq_finish();
@@ -1758,7 +1770,13 @@ task automatic test_acq_bitflip_fine();
   flips = kap_acq_dpi_fine_flips();
   model_error =
       acq_word_hz(s.bin_start + outcomes[0].bin * s.bin_step + model_bin * ACQ_FINE_STEP) - true_hz;
-  if (flips < 1) fail("the snapshot holds no data-bit flip");
+  if (flips < 1) begin
+    fail($sformatf(
+         "the snapshot holds no data-bit flip (synthesizer sample %0d at T_s %0d)",
+         kap_acq_dpi_snap_source(),
+         acq_snap_ts
+         ));
+  end
   if (!outcomes[0].detected) fail("PRN 17 at 47 dB-Hz not detected");
   if (HAS_FINE_FREQ) begin
     if (!outcomes[0].fine) fail("the fine stage did not run");
