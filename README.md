@@ -50,6 +50,7 @@ make lint    # Verilator -Wall and slang on the three builds
 make test    # unit and top-level tests on the simulator, then under Verilator
 make elab    # synthesis reads the design: no latch, loop, undriven or multiply driven net
 make synth   # ASAP7 synthesis at the slow corner, report in build/synth/
+make formal  # proofs of the FIFOs and the commit scheduler's pending-flag protocol
 make mutants # deliberate one-line faults on copies, each run against its test
 ```
 
@@ -58,8 +59,52 @@ simulator, synthesis and the other tools are kept in `tools/` (see `tools/README
 
 ## Measured results
 
-RESULTS
+Each figure below was measured by the make target named beside it, on the default build
+unless the test list says otherwise. Targets are the requirements' figures.
+
+| item | measured | target | measured by |
+|---|---|---|---|
+| 64 channels at 32 MSPS, 400 MHz core | SAMPLE_DROPS 0, every record bit-exact to the model | no dropped samples | `make test` (all_channels_32msps) |
+| correlator pass | 64 cycles per block at 64 channels | 72 of 100 cycles | `make test` (corr_unit checker) |
+| reconfiguration landing | within one code epoch, latest 9,285 samples after the response in a 10,000-sample epoch; 132 records of other channels identical | one epoch, zero disturbance | `make test` (reconfig_zero_disturbance) |
+| commit response | at most 216 cycles | 256 cycles | `make test` (loop_unit) |
+| loop processor | records at most 216 cycles apart with 64 channels dumping in one pass | 300 cycles per dump | `make test` (loop_budget_64) |
+| closed loop at 45 dB-Hz | carrier lock at dump 96, bit sync at dump 219, C/N0 44.3 dB-Hz | lock, bit sync, C/N0 within 1 dB | `make test` (loop_pull_in) |
+| cold search, 32 codes x 29 bins x 4 ms | 7,781,929 cycles from the request with the ring valid; capture 4,000,000 cycles beside it | 9,000,000 cycles | `make test` (acq_cold_search) |
+| detection at 42 dB-Hz, 64 trials | 62 of 64 detected, fine frequency within 50 Hz in 62 of 64 | 0.9 and 90 % | `make test` (acq_detection_42dbhz) |
+| noise-only trials | 0 of 64 declared present | at most 2 of 64 | `make test` (acq_false_alarm) |
+| FFT against floating point | lowest SQNR 79 dB, both sizes and directions | 50 dB | `make test` (fft_unit) |
+| synthesis, full block, ASAP7 slow corner | 227,911 cells (176 RAM macros), 90,486 um2; clk_core worst slack -71 ps in the netlist timing (2 loop, 6 sequencer and 1 correlator endpoints), met by 30 ps in the layout estimate; clk_sample +18.5 ns | 400 MHz core, 32 MHz sample | `make synth` |
 
 ## Known issues
 
-KNOWN
+Each line is a failing test, a missed target, a check not yet in CI or a feature not
+yet built, with its reason.
+
+- `acq_abort_waiting` fails and is listed as known in the regression: an ABORT written
+  while the sequencer waits for result-queue space still lets the pending result into the
+  queue and leaves a status bit set, where the interface specification says the wait ends
+  at once with no result entry (second review, SR-4). The abort in mid-search with a
+  search queued (`acq_abort_queued`) passes.
+- 400 MHz is missed by 71 ps in the netlist timing of `make synth` (two loop-processor
+  endpoints on the shared step adder, six in the sequencer's fine stage and conjugate
+  multiply, one in the correlator's phase step), after two rounds of RTL fixes per unit.
+  The layout estimate of the same run meets the clock by 30 ps. No place and route was run
+  (`make pnr` does not exist yet), so the figure is from synthesis only, and eqcheck was
+  not run.
+- Mutants: the table holds the first draw of 30 rows over the tracking-path units. CI runs
+  the shares of `common`, `cgen` and `fft`, all killed. In the other shares M011 (loop),
+  M017 and M020 (corr) and M030 (sp) survive their unit test and are not yet proved
+  equivalent or given a new test, and M009, M022 and M023 (host) have no recorded verdict
+  (M009 hangs its test past the wall-clock limit, which is no kill). The acquisition
+  units' share is not drawn yet, because their unit test runs through a script that the
+  mutant runner does not take.
+- Coverage is not measured in CI. The Verilator runs in `make test` build the testbench
+  with coverage on, but the merge and the 90 % line and branch check over the full
+  Verilator list (`dv/tests/cases/verilator.list`, seven builds) take longer than a CI run
+  and were not run.
+- The formal proofs (`make formal`) cover the two FIFOs and the commit scheduler. Their
+  properties are also written as concurrent SVA, but those checkers are not yet bound in
+  the simulation file lists, so they do not run in the simulator.
+- Only a few Verilator runs are in `make test` (`dv/tests/cases/verilator_ci.list`), one
+  8-channel build, because a build of the top-level testbench takes about five minutes.
