@@ -24,7 +24,7 @@ First review
      - Commit A is pending. The correlator reads the slot, commit B writes it a cycle later and sets pending a cycle after that, and the correlator then clears pending. A lands and B is lost although its response returned.
      - high
      - Pending clears only if the landed sequence number equals the recorded one. A commit is decided in one cycle that never falls inside the channel's slot, and the shadow write, pending flag and sequence number change together in that cycle.
-     - ``commit_after_slot``, ``two_writes_one_epoch``
+     - ``commit_after_slot``, ``two_writes_one_epoch``, the ``sched_pending`` proof of ``make formal``
    * - DR-2
      - A reconfigure jumps to chip 1,022.95 at 16 MSPS. The wrap falls two lanes later in the same block and needs three sums from a two-sum slot; the short dump drives the loops.
      - high
@@ -44,7 +44,7 @@ First review
      - After a core reset a loop update slot still holds an update of generation 1, which the repeated bring-up accepts.
      - high
      - Every validity bit of a RAM word lives in reset flops.
-     - ``core_reset_rebring``
+     - ``core_reset_rebring``, ``core_reset_closed``
    * - DR-6
      - The latch is armed partway through the pass that holds ``T_L``, and one latch mixes two sample counts.
      - high
@@ -54,12 +54,12 @@ First review
      - After every start and reconfigure no update is due, so a rule of "an update at every next epoch" raises LOOP_LATE in ordinary operation.
      - medium
      - An update is expected at epoch k+1 only after a full, non-first dump of the current run that reached the dump queue with a loop enabled.
-     - ``loop_late_silent``, ``corr_loop_late``
+     - ``loop_late_silent``, ``loop_late_closed``, ``corr_loop_late``
    * - DR-8
      - Narrowing the PLL bandwidth of a locked channel needs a reconfigure, which loses lock and bit sync.
      - medium
      - The retune commit swaps only the loop parameters at the epoch.
-     - ``merge_table`` (landing of a retune); lock and bit-sync continuity need the loops
+     - ``retune_locked``, ``merge_table``
    * - DR-9
      - The cold-search budget left out the 10 ms capture, and the fine stage serialized 21,000 cycles per code on the forward engine.
      - high
@@ -112,7 +112,7 @@ Second review
      - ABORT waits for a frame boundary, which never comes while the search waits for the ring or for result-queue space.
      - medium
      - ABORT ends such a wait at once and completes the request as aborted through status and ACQ_DONE, with no result entry.
-     - ``acq_abort_waiting``, ``acq_abort_queued``
+     - ``acq_abort_waiting`` (fails on the result-queue wait, see the README's known issues), ``acq_abort_queued``
    * - SR-5
      - A saturated drop count is taken as exact, so the sample count stays behind for good and a handoff is accepted across the loss.
      - high

@@ -71,8 +71,9 @@ unless the test list says otherwise. Targets are the requirements' figures.
 | loop processor | records at most 216 cycles apart with 64 channels dumping in one pass | 300 cycles per dump | `make test` (loop_budget_64) |
 | closed loop at 45 dB-Hz | carrier lock at dump 96, bit sync at dump 219, C/N0 44.3 dB-Hz | lock, bit sync, C/N0 within 1 dB | `make test` (loop_pull_in) |
 | cold search, 32 codes x 29 bins x 4 ms | 7,781,929 cycles from the request with the ring valid; capture 4,000,000 cycles beside it | 9,000,000 cycles | `make test` (acq_cold_search) |
-| detection at 42 dB-Hz, 64 trials | 62 of 64 detected, fine frequency within 50 Hz in 62 of 64 | 0.9 and 90 % | `make test` (acq_detection_42dbhz) |
+| detection at 42 dB-Hz, 64 trials | 59 of 64 detected, fine frequency within 50 Hz in 59 of 64 | 0.9 and 90 % | `make test` (acq_detection_42dbhz) |
 | noise-only trials | 0 of 64 declared present | at most 2 of 64 | `make test` (acq_false_alarm) |
+| handoff from an acquisition result | 0.11 chip off at the start, carrier lock at dump 64 | lock after handoff | `make test` (acq_handoff) |
 | FFT against floating point | lowest SQNR 79 dB, both sizes and directions | 50 dB | `make test` (fft_unit) |
 | synthesis, full block, ASAP7 slow corner | 227,911 cells (176 RAM macros), 90,486 um2; clk_core worst slack -71 ps in the netlist timing (2 loop, 6 sequencer and 1 correlator endpoints), met by 30 ps in the layout estimate; clk_sample +18.5 ns | 400 MHz core, 32 MHz sample | `make synth` |
 
