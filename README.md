@@ -71,8 +71,8 @@ unless the test list says otherwise. Targets are the requirements' figures.
 | loop processor | records at most 216 cycles apart with 64 channels dumping in one pass | 300 cycles per dump | `make test` (loop_budget_64) |
 | closed loop at 45 dB-Hz | carrier lock at dump 96, bit sync at dump 219, C/N0 44.3 dB-Hz | lock, bit sync, C/N0 within 1 dB | `make test` (loop_pull_in) |
 | cold search, 32 codes x 29 bins x 4 ms | 7,781,929 cycles from the request with the ring valid; capture 4,000,000 cycles beside it | 9,000,000 cycles | `make test` (acq_cold_search) |
-| detection at 42 dB-Hz, 64 trials | 59 of 64 detected, fine frequency within 50 Hz in 59 of 64 | 0.9 and 90 % | `make test` (acq_detection_42dbhz) |
-| noise-only trials | 0 of 64 declared present | at most 2 of 64 | `make test` (acq_false_alarm) |
+| detection at 42 dB-Hz, 64 trials with random code phase and Doppler, default search (29 bins, 4 ms, threshold 0x1CD), sampled at 4.096 MSPS to keep each capture short | 59 of 64 detected, fine frequency within 50 Hz in 59 of 64 (worst 14.3 Hz) | 0.9 and 90 % | `make test` (acq_detection_42dbhz) |
+| noise-only trials, same settings | 0 of 64 declared present | at most 2 of 64 | `make test` (acq_false_alarm) |
 | handoff from an acquisition result | 0.11 chip off at the start, carrier lock at dump 64 | lock after handoff | `make test` (acq_handoff) |
 | FFT against floating point | lowest SQNR 79 dB, both sizes and directions | 50 dB | `make test` (fft_unit) |
 | synthesis, full block, ASAP7 slow corner | 227,911 cells (176 RAM macros), 90,486 um2; clk_core worst slack -71 ps in the netlist timing (2 loop, 6 sequencer and 1 correlator endpoints), met by 30 ps in the layout estimate; clk_sample +18.5 ns | 400 MHz core, 32 MHz sample | `make synth` |
@@ -107,5 +107,11 @@ yet built, with its reason.
 - The formal proofs (`make formal`) cover the two FIFOs and the commit scheduler. Their
   properties are also written as concurrent SVA, but those checkers are not yet bound in
   the simulation file lists, so they do not run in the simulator.
+- The detection and false-alarm trials run at 4.096 MSPS rather than the default 16 MSPS,
+  to keep each 10 ms capture short; the 16 MSPS front end is checked bit-exactly by
+  `acq_front_snapshot`, but the detection figure at 16 MSPS was not measured.
+- Under Verilator with a random initial state, the host checker's counter-saturation
+  property fires at the first clock edge in `acq_code_table_in_use` (a first-edge
+  artifact like the reset-quiet checks had); that run is not in the CI list.
 - Only a few Verilator runs are in `make test` (`dv/tests/cases/verilator_ci.list`), one
   8-channel build, because a build of the top-level testbench takes about five minutes.
