@@ -252,7 +252,7 @@ module kap_loop_proc #(
           state <= (d_first || d_partial) ? KAP_LOOP_PROC_WRITE : KAP_LOOP_PROC_POWER;
         end
         KAP_LOOP_PROC_POWER: begin
-          if (step == 4'd14) begin
+          if (step == 4'd15) begin
             step <= STEP_FIRST;
             if (period_end) begin
               state <= KAP_LOOP_PROC_EST;

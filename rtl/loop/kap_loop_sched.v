@@ -446,7 +446,6 @@ module kap_loop_sched #(
       .loop_load_mplier(mac_load_mplier),
       .loop_step       (mac_step),
       .loop_resolve    (mac_resolve),
-      .loop_chunk      (count[1:0]),
       .loop_result     (result)
   );
 

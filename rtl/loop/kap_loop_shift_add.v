@@ -1,7 +1,8 @@
 // Radix-4 shift-add multiplier for the commit scheduler. Each step adds the
 // two partial products selected by the low multiplier bits into a carry-save
 // pair, so no carry runs across the word. The resolve steps then add sum and
-// carry one 26-bit chunk a cycle, lowest chunk first.
+// carry one 26-bit chunk a cycle, lowest chunk first, shifting both words and
+// the result down a chunk each time.
 module kap_loop_shift_add (
     clk_core,
     loop_load,
@@ -10,7 +11,6 @@ module kap_loop_shift_add (
     loop_load_mplier,
     loop_step,
     loop_resolve,
-    loop_chunk,
     loop_result
 );
 
@@ -24,7 +24,6 @@ module kap_loop_shift_add (
   input wire [KAP_LOOP_MPLIER_W-1:0] loop_load_mplier;
   input wire loop_step;
   input wire loop_resolve;
-  input wire [1:0] loop_chunk;
   output wire [KAP_LOOP_ACC_W-1:0] loop_result;
 
   reg  [   KAP_LOOP_ACC_W-1:0] sum;
@@ -43,8 +42,6 @@ module kap_loop_shift_add (
   wire [   KAP_LOOP_ACC_W-2:0] level2_major;
   wire [   KAP_LOOP_ACC_W-1:0] level2_carry;
 
-  reg  [   KAP_LOOP_CPA_W-1:0] chunk_sum;
-  reg  [   KAP_LOOP_CPA_W-1:0] chunk_carry_in;
   wire [     KAP_LOOP_CPA_W:0] chunk_total;
 
   // Partial products
@@ -74,39 +71,23 @@ module kap_loop_shift_add (
       carry <= level2_carry;
       mcand <= {mcand[KAP_LOOP_ACC_W-3:0], 2'b00};
       mplier <= {2'b00, mplier[KAP_LOOP_MPLIER_W-1:2]};
+    end else if (loop_resolve) begin
+      sum   <= sum >> KAP_LOOP_CPA_W;
+      carry <= carry >> KAP_LOOP_CPA_W;
     end
   end
 
-  // Chunk select
-  always @(*) begin
-    case (loop_chunk)
-      2'd0: begin
-        chunk_sum = sum[0+:KAP_LOOP_CPA_W];
-        chunk_carry_in = carry[0+:KAP_LOOP_CPA_W];
-      end
-      2'd1: begin
-        chunk_sum = sum[KAP_LOOP_CPA_W+:KAP_LOOP_CPA_W];
-        chunk_carry_in = carry[KAP_LOOP_CPA_W+:KAP_LOOP_CPA_W];
-      end
-      default: begin
-        chunk_sum = sum[2*KAP_LOOP_CPA_W+:KAP_LOOP_CPA_W];
-        chunk_carry_in = carry[2*KAP_LOOP_CPA_W+:KAP_LOOP_CPA_W];
-      end
-    endcase
-  end
+  // Resolve. Every resolve follows the steps of its product, which clear the
+  // chunk carry.
+  assign chunk_total = {1'b0, sum[KAP_LOOP_CPA_W-1:0]} + {1'b0, carry[KAP_LOOP_CPA_W-1:0]} +
+      {{KAP_LOOP_CPA_W{1'b0}}, chunk_carry};
 
-  assign chunk_total = {1'b0, chunk_sum} + {1'b0, chunk_carry_in} +
-      {{KAP_LOOP_CPA_W{1'b0}}, chunk_carry && (loop_chunk != 2'd0)};
-
-  // Resolve
   always @(posedge clk_core) begin
     if (loop_resolve) begin
       chunk_carry <= chunk_total[KAP_LOOP_CPA_W];
-      case (loop_chunk)
-        2'd0: result[0+:KAP_LOOP_CPA_W] <= chunk_total[KAP_LOOP_CPA_W-1:0];
-        2'd1: result[KAP_LOOP_CPA_W+:KAP_LOOP_CPA_W] <= chunk_total[KAP_LOOP_CPA_W-1:0];
-        default: result[2*KAP_LOOP_CPA_W+:KAP_LOOP_CPA_W] <= chunk_total[KAP_LOOP_CPA_W-1:0];
-      endcase
+      result <= {chunk_total[KAP_LOOP_CPA_W-1:0], result[KAP_LOOP_ACC_W-1:KAP_LOOP_CPA_W]};
+    end else if (loop_step) begin
+      chunk_carry <= 1'b0;
     end
   end
 

@@ -186,6 +186,7 @@ module kap_loop_track (
   reg group_end;
   reg signed [KAP_LOOP_DACC_W-1:0] signal_power;
   reg [KAP_LOOP_DACC_W-1:0] detector_abs;
+  reg detector_negative;
   reg [KAP_LOOP_LOG_W-1:0] log_signal;
   reg signed [KAP_LOOP_LOG_W:0] log_diff;
   reg signed [KAP_LOOP_ANGLE_W-1:0] phi;
@@ -197,6 +198,7 @@ module kap_loop_track (
   reg early_ahead;
   reg signed [KAP_LOOP_RED_W-1:0] dq;
   reg sync_candidate;
+  reg nav_restart;
   reg nav_end;
   reg [KAP_LOOP_NU_W-1:0] term;
   reg term_carry;
@@ -204,9 +206,9 @@ module kap_loop_track (
   reg [31:0] f_new;
   reg signed [32:0] freq_delta;
   reg signed [KAP_LOOP_AID_W-1:0] aid_input;
-  reg signed [15:0] aid;
   reg signed [22:0] dll;
   reg signed [33:0] inc_sum;
+  reg signed [33:0] inc_term;
   reg [31:0] inc_new;
 
   // Shared units
@@ -391,6 +393,22 @@ module kap_loop_track (
   // Squares are never negative
   wire [KAP_LOOP_ACC_SUM_W-1:0] square = {{(KAP_LOOP_ACC_SUM_W - KAP_LOOP_PROD_W) {1'b0}}, product};
 
+  // Detector sum in halves. The I square goes in at steps 13 and 14 and the Q
+  // square comes off at steps 14 and 15, each upper half a step after its
+  // lower half, so that no carry runs across the 40-bit word in one cycle.
+  localparam D_LOW_W = KAP_LOOP_DACC_W / 2;
+  localparam D_HIGH_W = KAP_LOOP_DACC_W - D_LOW_W;
+
+  reg [D_HIGH_W-1:0] d_high_term;
+  reg d_carry;
+  wire [KAP_LOOP_DACC_W-1:0] d_square = {1'b0, square};
+  wire [D_HIGH_W-1:0] d_high = w_d_acc[KAP_LOOP_DACC_W-1:D_LOW_W];
+  wire [D_HIGH_W-1:0] d_carry_wide = {{(D_HIGH_W - 1) {1'b0}}, d_carry};
+  wire [D_LOW_W:0] d_low_sum = {1'b0, w_d_acc[D_LOW_W-1:0]} + {1'b0, d_square[D_LOW_W-1:0]};
+  wire [D_LOW_W:0] d_low_diff = {1'b0, w_d_acc[D_LOW_W-1:0]} - {1'b0, d_square[D_LOW_W-1:0]};
+  wire [D_HIGH_W-1:0] d_high_sum = d_high + d_high_term + d_carry_wide;
+  wire [D_HIGH_W-1:0] d_high_diff = d_high - d_high_term - d_carry_wide;
+
   // Logarithm input: the signal power, then the noise power
   assign log_x = (step == 4'd1) ? signal_power[KAP_LOOP_LOG_IN_W-1:0] : w_n_acc;
 
@@ -465,6 +483,8 @@ module kap_loop_track (
 
   wire [KAP_LOOP_BIT_PHASE_W-1:0] phase_next = ((w_phase + 1'b1) >= bit_len) ?
       {KAP_LOOP_BIT_PHASE_W{1'b0}} : w_phase + 1'b1;
+  wire sync_found = sync_candidate && (hist_current >= bs_k) &&
+      ({hist_other_max, 1'b0} < {1'b0, hist_current});
 
   // Carrier terms
   wire [KAP_LOOP_NU_W-1:0] phi_wide = {
@@ -583,13 +603,17 @@ module kap_loop_track (
           4'd10: fll_dot <= fll_dot + product[33:0];
           4'd13: begin
             if (group_end) begin
-              w_d_acc <= w_d_acc + $signed({1'b0, square});
+              w_d_acc[D_LOW_W-1:0] <= d_low_sum[D_LOW_W-1:0];
+              d_carry <= d_low_sum[D_LOW_W];
+              d_high_term <= d_square[KAP_LOOP_DACC_W-1:D_LOW_W];
               w_c_acc <= w_c_acc + square;
             end
           end
           4'd14: begin
             if (group_end) begin
-              w_d_acc <= w_d_acc - $signed({1'b0, square});
+              w_d_acc <= {d_high_sum, d_low_diff[D_LOW_W-1:0]};
+              d_carry <= d_low_diff[D_LOW_W];
+              d_high_term <= d_square[KAP_LOOP_DACC_W-1:D_LOW_W];
               w_c_acc <= w_c_acc + square;
               w_gi <= {KAP_LOOP_GROUP_W{1'b0}};
               w_gq <= {KAP_LOOP_GROUP_W{1'b0}};
@@ -607,6 +631,11 @@ module kap_loop_track (
               w_code_lock <= 1'b0;
             end
           end
+          4'd15: begin
+            if (group_end) begin
+              w_d_acc[KAP_LOOP_DACC_W-1:D_LOW_W] <= d_high_diff;
+            end
+          end
           default: begin
           end
         endcase
@@ -615,12 +644,16 @@ module kap_loop_track (
       // End of an estimator period: C/N0, code lock, carrier lock
       KAP_LOOP_PROC_EST: begin
         case (step)
+          // The detector magnitude is taken as a ones' complement here and
+          // its carry added in the next step, to keep the two carry runs of
+          // the negation apart.
           4'd0: begin
             signal_power <= {1'b0, w_p_acc} - {1'b0, w_n_acc};
-            detector_abs <= w_d_acc[KAP_LOOP_DACC_W-1] ? -w_d_acc : w_d_acc;
+            detector_abs <= w_d_acc[KAP_LOOP_DACC_W-1] ? ~w_d_acc : w_d_acc;
+            detector_negative <= w_d_acc[KAP_LOOP_DACC_W-1];
           end
           4'd1: begin
-            div_num <= detector_abs;
+            div_num <= detector_abs + {{(KAP_LOOP_DACC_W - 1) {1'b0}}, detector_negative};
             div_den <= {1'b0, w_c_acc};
           end
           4'd3: log_signal <= log_value;
@@ -727,15 +760,15 @@ module kap_loop_track (
             end
           end
           4'd2: begin
-            if (sync_candidate && (hist_current >= bs_k) &&
-                ({hist_other_max, 1'b0} < {1'b0, hist_current})) begin
+            if (sync_found) begin
               w_bit_sync  <= 1'b1;
               w_bit_start <= w_phase;
             end
+            nav_restart <= sync_found || (w_phase == w_bit_start);
           end
           4'd3: begin
             if (w_bit_sync) begin
-              w_nav_acc <= (w_phase == w_bit_start) ? p_i_nav : w_nav_acc + p_i_nav;
+              w_nav_acc <= nav_restart ? p_i_nav : w_nav_acc + p_i_nav;
             end
             nav_end <= w_bit_sync && (phase_next == w_bit_start);
           end
@@ -774,12 +807,18 @@ module kap_loop_track (
             aid_input <= (freq_scaled > AID_LIMIT_HIGH) ? AID_MAX :
                 (freq_scaled < AID_LIMIT_LOW) ? AID_MIN : freq_scaled[KAP_LOOP_AID_W-1:0];
           end
+          // The code increment is summed in place, one addend from a flop a
+          // step, so that the step decode stays off the carry chain.
           4'd5: begin
-            aid <= product[35:20];
+            inc_sum <= $signed({2'b00, w_inc0});
+            inc_term <= {{18{product[35]}}, product[35:20]};
             dll <= (dll_kd != 0) ? dq_shifted[31:9] : 23'sd0;
           end
-          4'd6: inc_sum <= $signed({2'b00, w_inc0}) + {{18{aid[15]}}, aid};
-          4'd7: inc_sum <= inc_sum + {{11{dll[22]}}, dll};
+          4'd6: begin
+            inc_sum  <= inc_sum + inc_term;
+            inc_term <= {{11{dll[22]}}, dll};
+          end
+          4'd7: inc_sum <= inc_sum + inc_term;
           4'd8: begin
             if (inc_sum < INC_MIN) begin
               inc_new <= INC_MIN[31:0];
