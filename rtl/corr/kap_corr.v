@@ -159,9 +159,10 @@ module kap_corr #(
 
   // Block buffers. A pass reads its block until its last slot leaves stage 6,
   // which is before the block after next can overwrite it.
-  wire [KAP_COUNT_W:0] latch_diff;
   reg [KAP_BLK_W-1:0] buffer_data[0:1];
   reg [KAP_COUNT_W-1:0] buffer_count[0:1];
+  reg [KAP_COUNT_W-4:0] buffer_count_next[0:1];
+  reg [1:0] buffer_count_last;
   reg [KAP_ERA_W-1:0] buffer_era[0:1];
   reg [2:0] buffer_latch_lane[0:1];
   reg [7:0] buffer_latch_seq[0:1];
@@ -169,40 +170,11 @@ module kap_corr #(
   reg [1:0] buffer_latch_hit;
   reg [1:0] buffer_latch_late;
 
-  assign latch_diff = {1'b0, host_latch_t} - {1'b0, sp_blk_count};
-
-  // The host drops its arm only after the pass, when the next block may have
-  // been taken already, so we keep the sequence number of the arm we decided
-  // and never decide it twice.
-  reg latch_taken;
-  reg [7:0] latch_taken_seq;
-  wire latch_new;
-  wire latch_hit;
-  wire latch_late;
-
-  assign latch_new = host_latch_armed && !(latch_taken && (host_latch_seq == latch_taken_seq));
-  assign latch_hit = latch_new && !latch_diff[KAP_COUNT_W] &&
-      (latch_diff[KAP_COUNT_W-1:3] == {(KAP_COUNT_W - 3) {1'b0}});
-  assign latch_late = latch_new && latch_diff[KAP_COUNT_W];
-
-  always @(posedge clk_core or negedge rst_core_n) begin
-    if (!rst_core_n) begin
-      latch_taken <= 1'b0;
-      latch_taken_seq <= 8'd0;
-    end else if (accept && (latch_hit || latch_late)) begin
-      latch_taken <= 1'b1;
-      latch_taken_seq <= host_latch_seq;
-    end else if (host_latch_seq != latch_taken_seq) begin
-      latch_taken <= 1'b0;
-    end
-  end
-
   always @(posedge clk_core) begin
     if (accept) begin
       buffer_data[fill_buffer] <= sp_blk_data;
       buffer_count[fill_buffer] <= sp_blk_count;
       buffer_era[fill_buffer] <= sp_blk_era;
-      buffer_latch_lane[fill_buffer] <= latch_diff[2:0];
       buffer_latch_seq[fill_buffer] <= host_latch_seq;
     end
   end
@@ -210,12 +182,131 @@ module kap_corr #(
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       buffer_gap <= 2'b00;
-      buffer_latch_hit <= 2'b00;
-      buffer_latch_late <= 2'b00;
     end else if (accept) begin
       buffer_gap[fill_buffer] <= sp_blk_gap;
-      buffer_latch_hit[fill_buffer] <= latch_hit;
-      buffer_latch_late[fill_buffer] <= latch_late;
+    end
+  end
+
+  // Block count over eight plus one, for the window compares of the start
+  // times and the latch time. We form it in the cycle after the block is
+  // taken, so it is ready when the first slot of the pass reaches stage 1.
+  localparam GROUP_W = KAP_COUNT_W - 3;
+  localparam GROUP_LOW_W = GROUP_W / 2;
+  localparam GROUP_HIGH_W = GROUP_W - GROUP_LOW_W;
+
+  reg latch_check;
+  reg [KAP_COUNT_W-1:0] check_count;
+  wire [GROUP_LOW_W:0] check_low_next;
+  wire [GROUP_HIGH_W-1:0] check_high;
+  wire [GROUP_HIGH_W-1:0] check_high_next;
+
+  always @(posedge clk_core) begin
+    if (accept) begin
+      check_count <= sp_blk_count;
+    end
+  end
+
+  // Carry-select increment, both halves side by side
+  assign check_low_next = {1'b0, check_count[3+:GROUP_LOW_W]} + 1'b1;
+  assign check_high = check_count[KAP_COUNT_W-1-:GROUP_HIGH_W];
+  assign check_high_next = check_high + 1'b1;
+
+  always @(posedge clk_core) begin
+    if (latch_check) begin
+      buffer_count_next[issue_buffer] <= {
+        check_low_next[GROUP_LOW_W] ? check_high_next : check_high, check_low_next[GROUP_LOW_W-1:0]
+      };
+      buffer_count_last[issue_buffer] <= &check_count[KAP_COUNT_W-1:3];
+    end
+  end
+
+  // The host drops its arm only after the pass, when the next block may have
+  // been taken already, so we keep the sequence number of the arm we decided
+  // and never decide it twice.
+  reg latch_taken;
+  reg [7:0] latch_taken_seq;
+  wire latch_new;
+
+  assign latch_new = host_latch_armed && !(latch_taken && (host_latch_seq == latch_taken_seq));
+
+  // The latch time is placed in the block two cycles after the block is
+  // taken, from flops, because the compare does not fit behind the ports.
+  // Blocks are at least ten cycles apart and the outcome is first read in
+  // stage 4, so the later decision is never seen.
+  reg latch_check_new;
+  reg latch_decide;
+  reg latch_decide_new;
+  reg latch_seq_kept;
+  reg [KAP_COUNT_W-1:0] latch_time;
+  wire [7:0] latch_decide_seq = buffer_latch_seq[issue_buffer];
+  wire latch_past;
+  wire latch_in_block;
+  wire [2:0] latch_lane;
+  wire latch_hit;
+  wire latch_late;
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      latch_check <= 1'b0;
+      latch_check_new <= 1'b0;
+      latch_decide <= 1'b0;
+      latch_decide_new <= 1'b0;
+      latch_seq_kept <= 1'b0;
+    end else begin
+      latch_check <= accept;
+      latch_check_new <= accept && latch_new;
+      latch_decide <= latch_check;
+      latch_decide_new <= latch_check_new;
+      latch_seq_kept <= (host_latch_seq == latch_decide_seq);
+    end
+  end
+
+  always @(posedge clk_core) begin
+    if (accept) begin
+      latch_time <= host_latch_t;
+    end
+  end
+
+  kap_corr_window u_latch_window (
+      .value    (latch_time),
+      .base     (check_count),
+      .base_next(buffer_count_next[issue_buffer]),
+      .base_last(buffer_count_last[issue_buffer]),
+      .past     (latch_past),
+      .in_block (latch_in_block),
+      .lane     (latch_lane)
+  );
+
+  assign latch_hit  = latch_decide_new && latch_in_block;
+  assign latch_late = latch_decide_new && latch_past;
+
+  // A decided arm stays taken only while the host has shown its sequence
+  // number in every cycle since the block, as if it had been decided then.
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      latch_taken <= 1'b0;
+      latch_taken_seq <= 8'd0;
+    end else if (latch_hit || latch_late) begin
+      latch_taken <= latch_seq_kept && (host_latch_seq == latch_decide_seq);
+      latch_taken_seq <= latch_decide_seq;
+    end else if (host_latch_seq != latch_taken_seq) begin
+      latch_taken <= 1'b0;
+    end
+  end
+
+  always @(posedge clk_core) begin
+    if (latch_decide) begin
+      buffer_latch_lane[issue_buffer] <= latch_lane;
+    end
+  end
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      buffer_latch_hit  <= 2'b00;
+      buffer_latch_late <= 2'b00;
+    end else if (latch_decide) begin
+      buffer_latch_hit[issue_buffer]  <= latch_hit;
+      buffer_latch_late[issue_buffer] <= latch_late;
     end
   end
 
@@ -419,6 +510,8 @@ module kap_corr #(
       .shadow_s1       (loop_shadow_rd_data),
       .update_s1       (update_s1),
       .count_s1        (buffer_count[buffer_s1]),
+      .count_next_s1   (buffer_count_next[buffer_s1]),
+      .count_last_s1   (buffer_count_last[buffer_s1]),
       .era_s1          (buffer_era[buffer_s1]),
       .gap_s1          (buffer_gap[buffer_s1]),
       .active_s3       (active_s3),

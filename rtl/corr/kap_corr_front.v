@@ -20,6 +20,8 @@ module kap_corr_front #(
     shadow_s1,
     update_s1,
     count_s1,
+    count_next_s1,
+    count_last_s1,
     era_s1,
     gap_s1,
     active_s3,
@@ -77,6 +79,8 @@ module kap_corr_front #(
   input wire [SHADOW_W-1:0] shadow_s1;
   input wire [LUPD_W-1:0] update_s1;
   input wire [KAP_COUNT_W-1:0] count_s1;
+  input wire [KAP_COUNT_W-4:0] count_next_s1;
+  input wire count_last_s1;
   input wire [KAP_ERA_W-1:0] era_s1;
   input wire gap_s1;
   output reg active_s3;
@@ -230,32 +234,57 @@ module kap_corr_front #(
   assign freq_cand_s1 = take_staged_s1 ? staged_freq_s1 : update_ok_s1 ? update_freq_s1 : freq_s1;
 
   // Stage 1: start time against the block
-  wire [KAP_COUNT_W:0] start_diff_s1;
+  wire start_past_s1;
+  wire start_in_s1;
+  wire [2:0] start_lane_s1;
 
-  assign start_diff_s1 = {1'b0, start_time_s1} - {1'b0, count_s1};
+  kap_corr_window u_start_window (
+      .value    (start_time_s1),
+      .base     (count_s1),
+      .base_next(count_next_s1),
+      .base_last(count_last_s1),
+      .past     (start_past_s1),
+      .in_block (start_in_s1),
+      .lane     (start_lane_s1)
+  );
 
-  // Stage 1: old words at lane points 0 to 8
-  wire [CORR_POINTS*CORR_PHASE_W-1:0] phase_old_s1;
-  wire [CORR_POINTS*CORR_THETA_W-1:0] theta_old_s1;
+  // Stage 1: old words at lane points 0 to 8, summed in parts
+  localparam LOW_SUM_W = CORR_STEP_LOW_W + 2;
+  localparam MID_SUM_W = CORR_STEP_MID_W + 2;
+
+  wire [CORR_POINTS*LOW_SUM_W-1:0] phase_low_s1;
+  wire [CORR_POINTS*MID_SUM_W-1:0] phase_middle_s1;
+  wire [CORR_POINTS*CORR_PHASE_HIGH_W-1:0] phase_high_s1;
+  wire [CORR_POINTS*LOW_SUM_W-1:0] theta_low_s1;
+  wire [CORR_POINTS*MID_SUM_W-1:0] theta_middle_s1;
+  wire [CORR_POINTS*CORR_THETA_HIGH_W-1:0] theta_high_s1;
 
   generate
     for (lane = 0; lane < CORR_POINTS; lane = lane + 1) begin : g_old
       kap_corr_step #(
-          .WIDTH(CORR_PHASE_W)
+          .WIDTH(CORR_PHASE_W),
+          .LOW_W(CORR_STEP_LOW_W),
+          .MID_W(CORR_STEP_MID_W)
       ) u_code (
-          .base({{(CORR_PHASE_W - CORR_FRAC_W) {1'b0}}, frac_s1}),
-          .step({{(CORR_PHASE_W - CORR_WORD_W) {1'b0}}, inc_s1}),
-          .pick(step_pick(lane[CORR_LANE_W-1:0])),
-          .sum (phase_old_s1[lane*CORR_PHASE_W+:CORR_PHASE_W])
+          .base  ({{(CORR_PHASE_W - CORR_FRAC_W) {1'b0}}, frac_s1}),
+          .step  ({{(CORR_PHASE_W - CORR_WORD_W) {1'b0}}, inc_s1}),
+          .pick  (step_pick(lane[CORR_LANE_W-1:0])),
+          .low   (phase_low_s1[lane*LOW_SUM_W+:LOW_SUM_W]),
+          .middle(phase_middle_s1[lane*MID_SUM_W+:MID_SUM_W]),
+          .high  (phase_high_s1[lane*CORR_PHASE_HIGH_W+:CORR_PHASE_HIGH_W])
       );
 
       kap_corr_step #(
-          .WIDTH(CORR_THETA_W)
+          .WIDTH(CORR_THETA_W),
+          .LOW_W(CORR_STEP_LOW_W),
+          .MID_W(CORR_STEP_MID_W)
       ) u_carrier (
-          .base(theta_s1),
-          .step({{(CORR_THETA_W - CORR_WORD_W) {freq_s1[CORR_WORD_W-1]}}, freq_s1}),
-          .pick(step_pick(lane[CORR_LANE_W-1:0])),
-          .sum (theta_old_s1[lane*CORR_THETA_W+:CORR_THETA_W])
+          .base  (theta_s1),
+          .step  ({{(CORR_THETA_W - CORR_WORD_W) {freq_s1[CORR_WORD_W-1]}}, freq_s1}),
+          .pick  (step_pick(lane[CORR_LANE_W-1:0])),
+          .low   (theta_low_s1[lane*LOW_SUM_W+:LOW_SUM_W]),
+          .middle(theta_middle_s1[lane*MID_SUM_W+:MID_SUM_W]),
+          .high  (theta_high_s1[lane*CORR_THETA_HIGH_W+:CORR_THETA_HIGH_W])
       );
     end
   endgenerate
@@ -280,8 +309,12 @@ module kap_corr_front #(
   reg at_last_s2;
   reg start_at_last_s2;
   reg [2:0] start_lane_s2;
-  reg [CORR_POINTS*CORR_PHASE_W-1:0] phase_old_s2;
-  reg [CORR_POINTS*CORR_THETA_W-1:0] theta_old_s2;
+  reg [CORR_POINTS*LOW_SUM_W-1:0] phase_low_s2;
+  reg [CORR_POINTS*MID_SUM_W-1:0] phase_middle_s2;
+  reg [CORR_POINTS*CORR_PHASE_HIGH_W-1:0] phase_high_s2;
+  reg [CORR_POINTS*LOW_SUM_W-1:0] theta_low_s2;
+  reg [CORR_POINTS*MID_SUM_W-1:0] theta_middle_s2;
+  reg [CORR_POINTS*CORR_THETA_HIGH_W-1:0] theta_high_s2;
   reg [CORR_WORD_W-1:0] inc_cand_s2;
   reg [CORR_WORD_W-1:0] freq_cand_s2;
   reg [KAP_CHIP_W-1:0] len_old_s2;
@@ -326,20 +359,24 @@ module kap_corr_front #(
       loss_in_s2 <= valid_s1 && (loss_s1 || (gap_s1 && active_s1));
       first_s2 <= valid_s1 && first_s1;
       due_s2 <= valid_s1 && due_s1;
-      start_past_s2 <= start_diff_s1[KAP_COUNT_W];
-      start_in_s2 <= (start_diff_s1[KAP_COUNT_W:3] == {(KAP_COUNT_W - 2) {1'b0}});
+      start_past_s2 <= start_past_s1;
+      start_in_s2 <= start_in_s1;
       era_bad_s2 <= (start_era_s1 != era_s1);
       jump_staged_s2 <= shadow_s1[SH_JUMP_BIT];
       at_len_s2 <= (chip_s1 == len_old_s1);
       at_last_s2 <= (chip_s1 == len_old_s1 - 1'b1);
       start_at_last_s2 <= (staged_chip_s1 == len_new_s1 - 1'b1);
-      start_lane_s2 <= start_diff_s1[2:0];
+      start_lane_s2 <= start_lane_s1;
     end
   end
 
   always @(posedge clk_core) begin
-    phase_old_s2 <= phase_old_s1;
-    theta_old_s2 <= theta_old_s1;
+    phase_low_s2 <= phase_low_s1;
+    phase_middle_s2 <= phase_middle_s1;
+    phase_high_s2 <= phase_high_s1;
+    theta_low_s2 <= theta_low_s1;
+    theta_middle_s2 <= theta_middle_s1;
+    theta_high_s2 <= theta_high_s1;
     inc_cand_s2 <= inc_cand_s1;
     freq_cand_s2 <= freq_cand_s1;
     len_old_s2 <= len_old_s1;
@@ -351,6 +388,36 @@ module kap_corr_front #(
     loop_staged_s2 <= shadow_s1[SH_LOOP_LSB+:KAP_LOOP_PARAM_W];
     seq_staged_s2 <= shadow_s1[SH_SEQ_LSB+:KAP_SEQ_W];
   end
+
+  // Stage 2: carries between the parts
+  wire [CORR_POINTS*CORR_PHASE_W-1:0] phase_old_s2;
+  wire [CORR_POINTS*CORR_THETA_W-1:0] theta_old_s2;
+
+  generate
+    for (lane = 0; lane < CORR_POINTS; lane = lane + 1) begin : g_join
+      kap_corr_step_join #(
+          .WIDTH(CORR_PHASE_W),
+          .LOW_W(CORR_STEP_LOW_W),
+          .MID_W(CORR_STEP_MID_W)
+      ) u_code (
+          .low   (phase_low_s2[lane*LOW_SUM_W+:LOW_SUM_W]),
+          .middle(phase_middle_s2[lane*MID_SUM_W+:MID_SUM_W]),
+          .high  (phase_high_s2[lane*CORR_PHASE_HIGH_W+:CORR_PHASE_HIGH_W]),
+          .sum   (phase_old_s2[lane*CORR_PHASE_W+:CORR_PHASE_W])
+      );
+
+      kap_corr_step_join #(
+          .WIDTH(CORR_THETA_W),
+          .LOW_W(CORR_STEP_LOW_W),
+          .MID_W(CORR_STEP_MID_W)
+      ) u_carrier (
+          .low   (theta_low_s2[lane*LOW_SUM_W+:LOW_SUM_W]),
+          .middle(theta_middle_s2[lane*MID_SUM_W+:MID_SUM_W]),
+          .high  (theta_high_s2[lane*CORR_THETA_HIGH_W+:CORR_THETA_HIGH_W]),
+          .sum   (theta_old_s2[lane*CORR_THETA_W+:CORR_THETA_W])
+      );
+    end
+  endgenerate
 
   // Stage 2: epoch lane in the old frame. A chip index of L means the epoch
   // fell on lane 8 of the last block, which is lane 0 of this one.

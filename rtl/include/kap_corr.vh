@@ -23,6 +23,13 @@ localparam CORR_PAIR_W = 11;
 localparam CORR_TREE_W = 13;
 localparam CORR_RAW_W = KAP_ACC_W + 1;
 
+// Parts of the phase sums in stages 1 and 3 (kap_corr_step). The
+// carries between the parts are added in the stage after.
+localparam CORR_STEP_LOW_W = 16;
+localparam CORR_STEP_MID_W = 16;
+localparam CORR_PHASE_HIGH_W = CORR_PHASE_W - CORR_STEP_LOW_W - CORR_STEP_MID_W;
+localparam CORR_THETA_HIGH_W = CORR_THETA_W - CORR_STEP_LOW_W - CORR_STEP_MID_W;
+
 // Operand picks of a lane step (kap_corr_step). The first term is the step
 // shifted left by the index of its one-hot pick, the second the step, twice
 // the step or its complement, and the carry completes a complement.
