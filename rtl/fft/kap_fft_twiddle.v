@@ -47,6 +47,8 @@ module kap_fft_twiddle #(
   localparam SHIFTED_W = FFT_SUM_W - FFT_TW_FRAC;
   localparam [FFT_SUM_W-1:0] ROUND_HALF = 1 << (FFT_TW_FRAC - 1);
   localparam [FFT_SUM_W-1:0] ROUND_BELOW_HALF = ROUND_HALF - 1;
+  localparam SPLIT = FFT_SUM_W / 2;
+  localparam HIGH_W = FFT_SUM_W - SPLIT;
 
   wire [FFT_TW_INDEX_W-1:0] index;
   reg [FFT_TW_INDEX_W-1:0] index_q;
@@ -76,6 +78,16 @@ module kap_fft_twiddle #(
   reg signed [FFT_PROD_W-1:0] im_im_q;
   reg signed [FFT_PROD_W-1:0] re_im_q;
   reg signed [FFT_PROD_W-1:0] im_re_q;
+  wire [FFT_SUM_W-1:0] re_re_wide;
+  wire [FFT_SUM_W-1:0] im_im_flip;
+  wire [FFT_SUM_W-1:0] re_im_wide;
+  wire [FFT_SUM_W-1:0] im_re_wide;
+  wire [SPLIT:0] diff_low;
+  wire [HIGH_W-1:0] diff_high;
+  wire [HIGH_W-1:0] diff_high_carry;
+  wire [SPLIT:0] add_low;
+  wire [HIGH_W-1:0] add_high;
+  wire [HIGH_W-1:0] add_high_carry;
   reg signed [FFT_SUM_W-1:0] sum_re_q;
   reg signed [FFT_SUM_W-1:0] sum_im_q;
   wire [FFT_SUM_W-1:0] round_re;
@@ -194,10 +206,23 @@ module kap_fft_twiddle #(
     im_re_q <= im_re_sum + im_re_carry;
   end
 
-  // Sums
+  // Sums. We add each as a low half and a carry-selected high half, because
+  // synthesis of the whole sequencer built the plain sum as one ripple chain
+  // that missed the clock.
+  assign re_re_wide = {re_re_q[FFT_PROD_W-1], re_re_q};
+  assign im_im_flip = ~{im_im_q[FFT_PROD_W-1], im_im_q};
+  assign re_im_wide = {re_im_q[FFT_PROD_W-1], re_im_q};
+  assign im_re_wide = {im_re_q[FFT_PROD_W-1], im_re_q};
+  assign diff_low = {1'b0, re_re_wide[SPLIT-1:0]} + {1'b0, im_im_flip[SPLIT-1:0]} + 1'b1;
+  assign diff_high = re_re_wide[FFT_SUM_W-1:SPLIT] + im_im_flip[FFT_SUM_W-1:SPLIT];
+  assign diff_high_carry = re_re_wide[FFT_SUM_W-1:SPLIT] + im_im_flip[FFT_SUM_W-1:SPLIT] + 1'b1;
+  assign add_low = {1'b0, re_im_wide[SPLIT-1:0]} + {1'b0, im_re_wide[SPLIT-1:0]};
+  assign add_high = re_im_wide[FFT_SUM_W-1:SPLIT] + im_re_wide[FFT_SUM_W-1:SPLIT];
+  assign add_high_carry = re_im_wide[FFT_SUM_W-1:SPLIT] + im_re_wide[FFT_SUM_W-1:SPLIT] + 1'b1;
+
   always @(posedge clk_core) begin
-    sum_re_q <= re_re_q - im_im_q;
-    sum_im_q <= re_im_q + im_re_q;
+    sum_re_q <= {diff_low[SPLIT] ? diff_high_carry : diff_high, diff_low[SPLIT-1:0]};
+    sum_im_q <= {add_low[SPLIT] ? add_high_carry : add_high, add_low[SPLIT-1:0]};
   end
 
   // Rounding half away from zero. Words that reach a twiddle often have zero

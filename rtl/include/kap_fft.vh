@@ -48,11 +48,9 @@ localparam FFT_ROT_UNITS = 5;
 localparam FFT_LATENCY = FFT_IN_LAT + (FFT_N - 1) + FFT_STAGES * (FFT_BF_LAT + FFT_SCALE_LAT) +
     FFT_TW_UNITS * FFT_TW_LAT + FFT_ROT_UNITS * FFT_ROT_LAT;
 
-// Shift schedule rule for the sequencer
+// Shift schedule rule
 //
 // The level of a frame is ceil(log2(mean(re^2 + im^2))) over its input words.
-// The sequencer takes it from the snapshot power for the forward engine, and
-// from the forward output level plus the code spectrum level for the inverse.
 // We start with excess = level - target, then for each stage s from 0 add 1
 // (white data gains 3 dB per radix-2 stage), and if excess > 0 we set shift
 // bit s and subtract 2. Acquisition samples enter the forward engine as the
@@ -65,6 +63,10 @@ localparam FFT_LATENCY = FFT_IN_LAT + (FFT_N - 1) + FFT_STAGES * (FFT_BF_LAT + F
 // 24 once rounded, which gives shift bit 9 alone at 2,048 points and no shift
 // at 256 points. Full-scale uniform 8-bit samples (level 36) give bits 0-3, 5,
 // 7 and 9 at 2,048 points and bits 0-3, 5 and 7 at 256 points.
+//
+// The acquisition sequencer knows how often each frame must halve (h times in
+// S stages) from its exponents rather than from a level, and places those
+// halvings with this rule by taking level - target = 2h - S.
 localparam FFT_ACQ_SAMPLE_LSB = 11;
 localparam FFT_LEVEL_FWD = 33;
 localparam FFT_LEVEL_INV = 31;
