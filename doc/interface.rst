@@ -1204,17 +1204,26 @@ and adds ``|c_m[tau]|^2`` into the bin's non-coherent sum. Two exponents fix the
 They are chosen before the frames, so all frames of a code share one scale and peaks
 compare across bins.
 
+Each kind of FFT frame halves its words a set number of times ``h``, given below, and
+one rule places those halvings on the frame's ``S`` radix-2 stages (11 at 2,048 points,
+8 at 256, stage 0 first). An excess starts at ``2h - S``. At each stage ``s = 0`` to
+``S - 1`` it grows by 1, and if it is then above 0, stage ``s`` halves its output and
+the excess drops by 2. A halving rounds half away from zero. For example, six halvings
+in 11 stages fall on stages 0, 1, 3, 5, 7 and 9, and one halving falls on stage 9. The
+rule is the FFT engine's own shift schedule, and it keeps the halvings late, where the
+words are large, so that their rounding adds little gain.
+
 * The search exponent ``E_f`` comes from the snapshot power:
   ``E_f = min(11, max(-4, floor((bitlength(P) - 19) / 2)))``, where ``bitlength(x)`` is
   the number of bits of ``x`` (0 for 0). The forward FFT takes ``y x 2^max(0, -E_f)``
-  and halves after each of its first ``max(0, E_f)`` stages.
+  and halves ``max(0, E_f)`` times.
 * The code exponent ``E_c`` comes from the code spectrum. The code FFT takes
-  ``2^17 r`` and halves after every stage. Its output, rounded to a quarter
+  ``2^17 r`` and halves at every stage. Its output, rounded to a quarter
   (``rnd(v, 2)``) and saturated to 16 bits per component, is the stored spectrum
   ``C``, which is about 16 times the DFT of ``r``. With ``M`` the largest ``|Re C|``
   or ``|Im C|`` over all 2,048 bins, ``E_c = bitlength(M)``. The product of the
   forward output and ``conj(C)`` is shifted down by ``E_c`` with rounding and
-  saturated to 20 bits, and the inverse FFT halves after its first six stages.
+  saturated to 20 bits, and the inverse FFT halves six times.
 
 Each inverse output ``(u, v)`` gives the magnitude ``floor((u^2 + v^2) / 256)``, and
 the non-coherent sum ``S[tau]`` of a bin adds the ``K`` magnitudes with saturation at
@@ -1259,7 +1268,7 @@ It sums ``z_n`` over 80 dumps of 256 samples (``d_0`` to ``d_79``), scales each 
 ``e = sat16(rnd(d, E_f + 7))`` per component, and squares it to
 ``q = sat20(Re(e)^2 - Im(e)^2) + j sat20(2 Re(e) Im(e))``, which removes the data sign.
 The 80 values, padded with 176 zeros, go through a 256-point forward FFT that halves
-after its first six stages. The fine bin ``k`` is the index of the largest
+six times (stages 0 to 4 and 6). The fine bin ``k`` is the index of the largest
 ``Re^2 + Im^2`` of its output (the lowest index on a tie), read as signed
 (``k - 256`` for ``k >= 128``). A step is 15.625 Hz, which is ``2^15`` rotator words,
 so the reported Doppler word is ``w_b + k x 2^15``. A data-bit flip inside the snapshot
@@ -1351,12 +1360,18 @@ at most two cycles after its push when the sequencer is idle. It completes when 
 last result has been pushed. ACQ_DONE is raised at every completion, whether normal or
 aborted.
 
-A write to ACQ_ABORT aborts the running request. The sequencer stops issuing frames at
-the next frame boundary, discards the partial code and every result of the request
-not yet pushed, and ends at once a wait for the ring or for room in the result queue.
-The request then completes as aborted (ACQ_STATUS.ABORTED, ACQ_DONE) within 10,000
-cycles of the write, with no result entry of its own. Results it pushed before stay in
-the queue. Queued requests are not affected and start in turn.
+A write to ACQ_ABORT aborts the running request. Everything the sequencer does up to and
+including the cycle in which it acknowledges the write stands, so a frame issued in that
+cycle runs to its end and a result pushed in that cycle stays in the queue. From the
+next cycle on no frame is issued and no result of the request is pushed. The partial
+code and every result not yet pushed are discarded, including a result that waits for
+room in the result queue and a code whose last frame is still in the engines. A wait
+for the ring or for room ends at once, and WAIT_RING or WAIT_QUEUE clears. The request
+completes as aborted (ACQ_STATUS.ABORTED, ACQ_DONE) with no result entry of its own as
+soon as the frames already issued have left the engines. With no frame in the engines,
+as in a wait for the ring, ACQ_DONE is raised within 10 cycles of the write. In every
+case it is raised within 10,000 cycles of the write. Results pushed before the abort
+stay in the queue. Queued requests are not affected and start in turn.
 
 .. list-table::
    :header-rows: 1
@@ -1365,8 +1380,12 @@ the queue. Queued requests are not affected and start in turn.
      - outcome
    * - abort with no request running
      - OKAY, no effect
-   * - abort in the cycle the running request completes, or after
-     - OKAY, no effect: the request completed normally
+   * - abort in the cycle the running request pushes its last result, or after
+     - OKAY, no effect: the request completed normally and ABORTED stays 0
+   * - abort in the cycle another result of the running request is pushed
+     - the result stays in the queue and raises ACQ_RESULT
+   * - pop, then abort while a result waits for room
+     - the waiting result is pushed in the cycle after the pop and stays (the sequencer serves one register access at a time, so a pop and an abort never act in the same cycle)
    * - abort, then push
      - the pushed request is queued and starts after the aborted one completes
    * - push while a request is being aborted

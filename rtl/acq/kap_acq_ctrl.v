@@ -83,6 +83,8 @@ module kap_acq_ctrl #(
     acq_corr_done,
     acq_short_done,
     acq_code_finished,
+    acq_res_push,
+    acq_coarse_valid,
     acq_result_idle,
     acq_new_request,
     acq_aborting,
@@ -188,6 +190,8 @@ module kap_acq_ctrl #(
   input wire acq_corr_done;
   input wire acq_short_done;
   input wire acq_code_finished;
+  input wire acq_res_push;
+  input wire acq_coarse_valid;
   input wire acq_result_idle;
   output reg acq_new_request;
   output wire acq_aborting;
@@ -213,6 +217,7 @@ module kap_acq_ctrl #(
   reg [ORD_W-1:0] cfft_issued;
   reg [ORD_W-1:0] issue_code;
   reg [FLIGHT_W-1:0] in_flight;
+  reg [FLIGHT_W-1:0] coarse_owed;
   reg [UNFIN_W-1:0] unfinished;
 
   // Replica
@@ -273,6 +278,8 @@ module kap_acq_ctrl #(
   wire unused_cfft_ordinal;
 
   wire walk_init;
+  wire results_pushed;
+  wire abort_taken;
   wire issuing;
   wire slot_free;
   wire issue_code_start;
@@ -321,6 +328,15 @@ module kap_acq_ctrl #(
   assign acq_wait_ring = (state == ACQ_CTL_RING);
   assign acq_aborting = aborting;
 
+  // Abort against completion
+  // An abort in the cycle of the last result push, or later, finds the request
+  // complete and is ignored. In DRAIN every code has started, so a push or
+  // finish of the one unfinished code is the last.
+  assign results_pushed = (state == ACQ_CTL_DRAIN) && ((unfinished == {UNFIN_W{1'b0}}) ||
+      ((unfinished == {{(UNFIN_W - 1) {1'b0}}, 1'b1}) && (acq_res_push || acq_code_finished)));
+  assign abort_taken = acq_abort && (state != ACQ_CTL_IDLE) && (state != ACQ_CTL_DONE) &&
+      !results_pushed;
+
   // Search exponent from the snapshot power
   assign exp_biased = {1'b0, power_bits} - ACQ_EF_BIAS;
   assign exp_half = $signed(exp_biased) >>> 1;
@@ -351,7 +367,7 @@ module kap_acq_ctrl #(
       acqseq_cf_flush <= 1'b0;
       acq_new_request <= 1'b0;
       acq_done <= 1'b0;
-      if (acq_abort && (state != ACQ_CTL_IDLE) && (state != ACQ_CTL_DONE)) begin
+      if (abort_taken) begin
         aborting <= 1'b1;
       end
       case (state)
@@ -382,7 +398,7 @@ module kap_acq_ctrl #(
           end else begin
             gain <= ef[ACQ_EXP_W-1] ? (-ef[ACQ_GAIN_W-1:0]) : {ACQ_GAIN_W{1'b0}};
             corr_shift <= ef[ACQ_EXP_W-1] ? {ACQ_STAGES{1'b0}} :
-                ((({{(ACQ_STAGES - 1) {1'b0}}, 1'b1}) << ef[ACQ_EXP_W-2:0]) - 1'b1);
+                ACQ_SHIFT_FWD[ef[ACQ_EXP_W-2:0]*ACQ_STAGES+:ACQ_STAGES];
             acq_snap_seen <= 1'b1;
             acq_snap_ef <= ef;
             state <= (aborting || acq_abort) ? ACQ_CTL_DONE : ACQ_CTL_RUN;
@@ -395,8 +411,8 @@ module kap_acq_ctrl #(
         end
         ACQ_CTL_DRAIN: begin
           if ((in_flight == {FLIGHT_W{1'b0}}) && !acq_fine_busy &&
-              (rep_state == ACQ_REP_IDLE) && (aborting ? acq_result_idle :
-              (unfinished == {UNFIN_W{1'b0}}))) begin
+              (rep_state == ACQ_REP_IDLE) && (aborting ? (acq_result_idle &&
+              (coarse_owed == {FLIGHT_W{1'b0}})) : (unfinished == {UNFIN_W{1'b0}}))) begin
             state <= ACQ_CTL_DONE;
           end
         end
@@ -546,6 +562,7 @@ module kap_acq_ctrl #(
       cfft_issued <= {ORD_W{1'b0}};
       issue_code <= {ORD_W{1'b0}};
       in_flight <= {FLIGHT_W{1'b0}};
+      coarse_owed <= {FLIGHT_W{1'b0}};
       unfinished <= {UNFIN_W{1'b0}};
     end else begin
       if (go_any) begin
@@ -583,6 +600,17 @@ module kap_acq_ctrl #(
         endcase
       end
       in_flight <= in_flight + {{(FLIGHT_W - 1) {1'b0}}, go_any} - flight_done;
+
+      // The peak search closes a code a few cycles after its last frame. An
+      // aborted request waits for that coarse result, which the result stage
+      // drops, because it would otherwise be taken as the next request's.
+      case ({
+        go_corr && issue_last_bin && issue_last_ms, acq_coarse_valid
+      })
+        2'b10:   coarse_owed <= coarse_owed + 1'b1;
+        2'b01:   coarse_owed <= coarse_owed - 1'b1;
+        default: ;
+      endcase
     end
   end
 

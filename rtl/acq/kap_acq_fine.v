@@ -67,6 +67,10 @@ module kap_acq_fine (
   localparam SQ_W = 2 * ACQ_FE_W;
   localparam Q_W = SQ_W + 1;
   localparam MAG_W = 2 * ACQ_FFT_W + 1;
+  localparam E_HALF_W = ACQ_FE_W / 2;
+  localparam E_PART_W = ACQ_FE_W + E_HALF_W + 1;
+  localparam X_HALF_W = ACQ_FFT_W / 2;
+  localparam X_PART_W = ACQ_FFT_W + X_HALF_W + 1;
   localparam signed [ROUND_W-1:0] FE_MAX = 32767;
   localparam signed [ROUND_W-1:0] FE_MIN = -32768;
   localparam signed [Q_W-1:0] Q_MAX = 524287;
@@ -160,12 +164,22 @@ module kap_acq_fine (
   reg signed [ACQ_FE_W-1:0] e_re_s4;
   reg signed [ACQ_FE_W-1:0] e_im_s4;
   reg dump_valid_s5;
-  reg signed [SQ_W-1:0] re_sq_s5;
-  reg signed [SQ_W-1:0] im_sq_s5;
-  reg signed [SQ_W-1:0] cross_s5;
+  reg signed [E_PART_W-1:0] re_sq_high_s5;
+  reg signed [E_PART_W-1:0] re_sq_low_s5;
+  reg signed [E_PART_W-1:0] im_sq_high_s5;
+  reg signed [E_PART_W-1:0] im_sq_low_s5;
+  reg signed [E_PART_W-1:0] cross_high_s5;
+  reg signed [E_PART_W-1:0] cross_low_s5;
   reg dump_valid_s6;
-  reg signed [ACQ_FFT_W-1:0] q_re_s6;
-  reg signed [ACQ_FFT_W-1:0] q_im_s6;
+  reg signed [Q_W-1:0] q_re_s6;
+  reg signed [Q_W-1:0] q_im_s6;
+  reg dump_valid_s7;
+  reg signed [ACQ_FFT_W-1:0] q_re_s7;
+  reg signed [ACQ_FFT_W-1:0] q_im_s7;
+  wire signed [E_HALF_W:0] e_re_high;
+  wire signed [E_HALF_W:0] e_re_low;
+  wire signed [E_HALF_W:0] e_im_high;
+  wire signed [E_HALF_W:0] e_im_low;
   reg [ACQ_DUMP_AW-1:0] dump_count;
   wire signed [ACQ_DUMP_W-1:0] acc_re_sum;
   wire signed [ACQ_DUMP_W-1:0] acc_im_sum;
@@ -187,11 +201,46 @@ module kap_acq_fine (
   // Peak of the short frame
   reg short_valid_s1;
   reg [ACQ_FINE_BIN_W-1:0] short_index_s1;
-  reg [2*ACQ_FFT_W-1:0] short_re_sq_s1;
-  reg [2*ACQ_FFT_W-1:0] short_im_sq_s1;
+  reg signed [ACQ_FFT_W-1:0] short_re_s1;
+  reg signed [ACQ_FFT_W-1:0] short_im_s1;
   reg short_valid_s2;
   reg [ACQ_FINE_BIN_W-1:0] short_index_s2;
-  reg [MAG_W-1:0] short_mag_s2;
+  reg signed [X_PART_W-1:0] short_re_high_s2;
+  reg signed [X_PART_W-1:0] short_re_low_s2;
+  reg signed [X_PART_W-1:0] short_im_high_s2;
+  reg signed [X_PART_W-1:0] short_im_low_s2;
+  reg short_valid_s3;
+  reg [ACQ_FINE_BIN_W-1:0] short_index_s3;
+  reg signed [X_PART_W-1:0] short_high_s3;
+  reg signed [X_PART_W-1:0] short_low_s3;
+  reg short_valid_s4;
+  reg [ACQ_FINE_BIN_W-1:0] short_index_s4;
+  reg [MAG_W-1:0] short_mag_s4;
+  wire signed [MAG_W-1:0] short_mag_sum;
+  wire signed [X_HALF_W:0] short_re_high;
+  wire signed [X_HALF_W:0] short_re_low;
+  wire signed [X_HALF_W:0] short_im_high;
+  wire signed [X_HALF_W:0] short_im_low;
+
+  // Half products widened to the sums
+  wire signed [Q_W-1:0] re_sq_high_wide = {
+    {(Q_W - E_PART_W) {re_sq_high_s5[E_PART_W-1]}}, re_sq_high_s5
+  };
+  wire signed [Q_W-1:0] re_sq_low_wide = {
+    {(Q_W - E_PART_W) {re_sq_low_s5[E_PART_W-1]}}, re_sq_low_s5
+  };
+  wire signed [Q_W-1:0] im_sq_high_wide = {
+    {(Q_W - E_PART_W) {im_sq_high_s5[E_PART_W-1]}}, im_sq_high_s5
+  };
+  wire signed [Q_W-1:0] im_sq_low_wide = {
+    {(Q_W - E_PART_W) {im_sq_low_s5[E_PART_W-1]}}, im_sq_low_s5
+  };
+  wire signed [Q_W-1:0] cross_high_wide = {
+    {(Q_W - E_PART_W) {cross_high_s5[E_PART_W-1]}}, cross_high_s5
+  };
+  wire signed [Q_W-1:0] cross_low_wide = {
+    {(Q_W - E_PART_W) {cross_low_s5[E_PART_W-1]}}, cross_low_s5
+  };
   reg [ACQ_FINE_BIN_W-1:0] short_count;
   reg [MAG_W-1:0] best_mag;
   reg [ACQ_FINE_BIN_W-1:0] best_index;
@@ -252,7 +301,7 @@ module kap_acq_fine (
             if (consume && (sample_index == J_LAST)) begin
               acqseq_frep_stop <= 1'b1;
             end
-            if (dump_valid_s6 && (dump_count == DUMP_LAST)) begin
+            if (dump_valid_s7 && (dump_count == DUMP_LAST)) begin
               state <= ACQ_FINE_READY;
             end
           end
@@ -267,10 +316,10 @@ module kap_acq_fine (
             end
           end
           default: begin
-            if (short_valid_s2 && (short_count == FRAME_LAST)) begin
+            if (short_valid_s4 && (short_count == FRAME_LAST)) begin
               state <= ACQ_FINE_IDLE;
               acq_done <= 1'b1;
-              acq_bin <= short_better ? short_index_s2 : best_index;
+              acq_bin <= short_better ? short_index_s4 : best_index;
             end
           end
         endcase
@@ -388,6 +437,7 @@ module kap_acq_fine (
       dump_valid_s4 <= 1'b0;
       dump_valid_s5 <= 1'b0;
       dump_valid_s6 <= 1'b0;
+      dump_valid_s7 <= 1'b0;
       dump_count <= {ACQ_DUMP_AW{1'b0}};
     end else begin
       strip_valid_s1 <= rot_valid && (state == ACQ_FINE_STRIP);
@@ -397,6 +447,7 @@ module kap_acq_fine (
       dump_valid_s4 <= dump_valid_s3;
       dump_valid_s5 <= dump_valid_s4;
       dump_valid_s6 <= dump_valid_s5;
+      dump_valid_s7 <= dump_valid_s6;
       if (acq_start && (state == ACQ_FINE_IDLE)) begin
         acc_re <= {ACQ_DUMP_W{1'b0}};
         acc_im <= {ACQ_DUMP_W{1'b0}};
@@ -411,7 +462,7 @@ module kap_acq_fine (
             acc_im <= acc_im_sum;
           end
         end
-        if (dump_valid_s6) begin
+        if (dump_valid_s7) begin
           dump_count <= (dump_count == DUMP_LAST) ? {ACQ_DUMP_AW{1'b0}} : dump_count + 1'b1;
         end
       end
@@ -431,12 +482,24 @@ module kap_acq_fine (
     round_im_s3 <= dump_im_s2 + round_half;
     e_re_s4 <= sat16(shifted_re);
     e_im_s4 <= sat16(shifted_im);
-    re_sq_s5 <= e_re_s4 * e_re_s4;
-    im_sq_s5 <= e_im_s4 * e_im_s4;
-    cross_s5 <= e_re_s4 * e_im_s4;
-    q_re_s6 <= sat20({re_sq_s5[SQ_W-1], re_sq_s5} - {im_sq_s5[SQ_W-1], im_sq_s5});
-    q_im_s6 <= sat20({cross_s5, 1'b0});
+
+    // Squares in half products, summed, then saturated
+    re_sq_high_s5 <= e_re_s4 * e_re_high;
+    re_sq_low_s5 <= e_re_s4 * e_re_low;
+    im_sq_high_s5 <= e_im_s4 * e_im_high;
+    im_sq_low_s5 <= e_im_s4 * e_im_low;
+    cross_high_s5 <= e_re_s4 * e_im_high;
+    cross_low_s5 <= e_re_s4 * e_im_low;
+    q_re_s6 <= ((re_sq_high_wide - im_sq_high_wide) <<< E_HALF_W) + re_sq_low_wide - im_sq_low_wide;
+    q_im_s6 <= ((cross_high_wide <<< E_HALF_W) + cross_low_wide) <<< 1;
+    q_re_s7 <= sat20(q_re_s6);
+    q_im_s7 <= sat20(q_im_s6);
   end
+
+  assign e_re_high = {e_re_s4[ACQ_FE_W-1], e_re_s4[ACQ_FE_W-1:E_HALF_W]};
+  assign e_re_low  = {1'b0, e_re_s4[E_HALF_W-1:0]};
+  assign e_im_high = {e_im_s4[ACQ_FE_W-1], e_im_s4[ACQ_FE_W-1:E_HALF_W]};
+  assign e_im_low  = {1'b0, e_im_s4[E_HALF_W-1:0]};
 
   kap_ram_1r1w #(
       .WIDTH (2 * ACQ_FFT_W),
@@ -444,9 +507,9 @@ module kap_acq_fine (
       .ADDR_W(ACQ_DUMP_AW)
   ) u_dumps (
       .clk    (clk_core),
-      .wr_en  (dump_valid_s6),
+      .wr_en  (dump_valid_s7),
       .wr_addr(dump_count),
-      .wr_data({q_im_s6, q_re_s6}),
+      .wr_data({q_im_s7, q_re_s7}),
       .rd_en  (frame_read),
       .rd_addr(frame_count[ACQ_DUMP_AW-1:0]),
       .rd_data(dump_rd_data)
@@ -488,13 +551,15 @@ module kap_acq_fine (
   end
 
   // Peak bin of the short frame, the lowest index on a tie
-  assign short_better = (short_count == {ACQ_FINE_BIN_W{1'b0}}) || (short_mag_s2 > best_mag) ||
-      ((short_mag_s2 == best_mag) && (short_index_s2 < best_index));
+  assign short_better = (short_count == {ACQ_FINE_BIN_W{1'b0}}) || (short_mag_s4 > best_mag) ||
+      ((short_mag_s4 == best_mag) && (short_index_s4 < best_index));
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       short_valid_s1 <= 1'b0;
       short_valid_s2 <= 1'b0;
+      short_valid_s3 <= 1'b0;
+      short_valid_s4 <= 1'b0;
       short_count <= {ACQ_FINE_BIN_W{1'b0}};
       best_mag <= {MAG_W{1'b0}};
       best_index <= {ACQ_FINE_BIN_W{1'b0}};
@@ -502,12 +567,14 @@ module kap_acq_fine (
     end else begin
       short_valid_s1 <= fft_fwd_valid && fft_fwd_short;
       short_valid_s2 <= short_valid_s1;
-      acq_short_done <= short_valid_s2 && (short_count == FRAME_LAST);
-      if (short_valid_s2) begin
+      short_valid_s3 <= short_valid_s2;
+      short_valid_s4 <= short_valid_s3;
+      acq_short_done <= short_valid_s4 && (short_count == FRAME_LAST);
+      if (short_valid_s4) begin
         short_count <= short_count + 1'b1;
         if (short_better) begin
-          best_mag   <= short_mag_s2;
-          best_index <= short_index_s2;
+          best_mag   <= short_mag_s4;
+          best_index <= short_index_s4;
         end
       end
     end
@@ -516,12 +583,34 @@ module kap_acq_fine (
   // A 256-point frame indexes bins 0 to 255
   assign unused_index_high = fft_fwd_index[ACQ_IDX_W-1:ACQ_FINE_BIN_W];
 
+  assign short_re_high = {short_re_s1[ACQ_FFT_W-1], short_re_s1[ACQ_FFT_W-1:X_HALF_W]};
+  assign short_re_low = {1'b0, short_re_s1[X_HALF_W-1:0]};
+  assign short_im_high = {short_im_s1[ACQ_FFT_W-1], short_im_s1[ACQ_FFT_W-1:X_HALF_W]};
+  assign short_im_low = {1'b0, short_im_s1[X_HALF_W-1:0]};
+  assign short_mag_sum = {short_high_s3, {X_HALF_W{1'b0}}} +
+      {{X_HALF_W{short_low_s3[X_PART_W-1]}}, short_low_s3};
+
+  // The enable keeps these apart from the spectrum path's copy of the same
+  // output, so the multipliers get registers of their own
   always @(posedge clk_core) begin
-    short_index_s1 <= fft_fwd_index[ACQ_FINE_BIN_W-1:0];
-    short_re_sq_s1 <= fft_fwd_re * fft_fwd_re;
-    short_im_sq_s1 <= fft_fwd_im * fft_fwd_im;
+    if (fft_fwd_valid && fft_fwd_short) begin
+      short_index_s1 <= fft_fwd_index[ACQ_FINE_BIN_W-1:0];
+      short_re_s1 <= fft_fwd_re;
+      short_im_s1 <= fft_fwd_im;
+    end
+  end
+
+  always @(posedge clk_core) begin
     short_index_s2 <= short_index_s1;
-    short_mag_s2   <= {1'b0, short_re_sq_s1} + {1'b0, short_im_sq_s1};
+    short_re_high_s2 <= short_re_s1 * short_re_high;
+    short_re_low_s2 <= short_re_s1 * short_re_low;
+    short_im_high_s2 <= short_im_s1 * short_im_high;
+    short_im_low_s2 <= short_im_s1 * short_im_low;
+    short_index_s3 <= short_index_s2;
+    short_high_s3 <= short_re_high_s2 + short_im_high_s2;
+    short_low_s3 <= short_re_low_s2 + short_im_low_s2;
+    short_index_s4 <= short_index_s3;
+    short_mag_s4 <= short_mag_sum;
   end
 
   function signed [ACQ_FE_W-1:0] sat16;

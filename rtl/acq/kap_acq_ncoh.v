@@ -33,6 +33,8 @@ module kap_acq_ncoh (
 
   localparam SQ_W = 2 * ACQ_FFT_W;
   localparam SUMSQ_W = SQ_W + 1;
+  localparam HALF_W = ACQ_FFT_W / 2;
+  localparam PART_W = ACQ_FFT_W + HALF_W + 1;
   localparam NC_W = ACQ_MAG_W + 1;
   localparam [ACQ_IDX_W-1:0] INDEX_LAST = 11'd2047;
   localparam [ACQ_IDX_W-1:0] INDEX_WRAP1 = 11'd2046;
@@ -97,27 +99,42 @@ module kap_acq_ncoh (
   reg [ACQ_BUF_W-1:0] buf_s0;
   reg valid_s1;
   reg [ACQ_IDX_W-1:0] index_s1;
-  reg [SQ_W-1:0] re_sq_s1;
-  reg [SQ_W-1:0] im_sq_s1;
+  reg signed [PART_W-1:0] re_high_s1;
+  reg signed [PART_W-1:0] re_low_s1;
+  reg signed [PART_W-1:0] im_high_s1;
+  reg signed [PART_W-1:0] im_low_s1;
   reg first_ms_s1;
   reg last_ms_s1;
   reg [ACQ_BUF_W-1:0] buf_s1;
   reg valid_s2;
   reg [ACQ_IDX_W-1:0] index_s2;
-  reg [ACQ_MAG_W-1:0] mag_s2;
+  reg signed [PART_W-1:0] high_s2;
+  reg signed [PART_W-1:0] low_s2;
   reg [ACQ_MAG_W-1:0] old_s2;
   reg last_ms_s2;
   reg [ACQ_BUF_W-1:0] buf_s2;
   reg valid_s3;
   reg [ACQ_IDX_W-1:0] index_s3;
-  reg first_s3;
-  reg last_s3;
-  reg wrap1_s3;
-  reg [ACQ_MAG_W-1:0] sum_s3;
+  reg [ACQ_MAG_W-1:0] mag_s3;
+  reg [ACQ_MAG_W-1:0] old_s3;
   reg last_ms_s3;
   reg [ACQ_BUF_W-1:0] buf_s3;
+  reg valid_s4;
+  reg [ACQ_IDX_W-1:0] index_s4;
+  reg first_s4;
+  reg last_s4;
+  reg wrap1_s4;
+  reg low_s4;
+  reg [2:0] left_s4;
+  reg [ACQ_MAG_W-1:0] sum_s4;
+  reg last_ms_s4;
+  reg [ACQ_BUF_W-1:0] buf_s4;
 
   wire [SUMSQ_W-1:0] sumsq;
+  wire signed [HALF_W:0] re_high;
+  wire signed [HALF_W:0] re_low;
+  wire signed [HALF_W:0] im_high;
+  wire signed [HALF_W:0] im_low;
   wire unused_sumsq_bits;
   wire [NC_W-1:0] nc_sum;
   wire [ACQ_MAG_W-1:0] rd_data0;
@@ -179,13 +196,15 @@ module kap_acq_ncoh (
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
       valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
       acq_frame_done <= 1'b0;
     end else begin
       valid_s0 <= fft_inv_valid;
       valid_s1 <= valid_s0;
       valid_s2 <= valid_s1;
       valid_s3 <= valid_s2;
-      acq_frame_done <= valid_s3 && last_s3;
+      valid_s4 <= valid_s3;
+      acq_frame_done <= valid_s4 && last_s4;
     end
   end
 
@@ -199,34 +218,53 @@ module kap_acq_ncoh (
       buf_s0 <= head_first_ms ? free_buf : cur_buf;
     end
     index_s1 <= index_s0;
-    re_sq_s1 <= re_s0 * re_s0;
-    im_sq_s1 <= im_s0 * im_s0;
     first_ms_s1 <= first_ms_s0;
     last_ms_s1 <= last_ms_s0;
     buf_s1 <= buf_s0;
+
+    // Squares in half products, the halves summed, then the magnitude
+    re_high_s1 <= re_s0 * re_high;
+    re_low_s1 <= re_s0 * re_low;
+    im_high_s1 <= im_s0 * im_high;
+    im_low_s1 <= im_s0 * im_low;
+    high_s2 <= re_high_s1 + im_high_s1;
+    low_s2 <= re_low_s1 + im_low_s1;
+    mag_s3 <= sumsq[ACQ_MAG_SHIFT+:ACQ_MAG_W];
+
     index_s2 <= index_s1;
-    mag_s2 <= sumsq[ACQ_MAG_SHIFT+:ACQ_MAG_W];
     old_s2 <= first_ms_s1 ? {ACQ_MAG_W{1'b0}} : rmw_data;
     last_ms_s2 <= last_ms_s1;
     buf_s2 <= buf_s1;
     index_s3 <= index_s2;
-
-    // index_s3 fans out to every buffer, so its decodes are made from index_s2
-    first_s3 <= (index_s2 == {ACQ_IDX_W{1'b0}});
-    last_s3 <= (index_s2 == INDEX_LAST);
-    wrap1_s3 <= (index_s2 == INDEX_WRAP1);
-    sum_s3 <= nc_sum[ACQ_MAG_W] ? {ACQ_MAG_W{1'b1}} : nc_sum[ACQ_MAG_W-1:0];
+    old_s3 <= old_s2;
     last_ms_s3 <= last_ms_s2;
     buf_s3 <= buf_s2;
+    index_s4 <= index_s3;
+
+    // index_s4 fans out to every buffer, so its decodes are made from index_s3
+    first_s4 <= (index_s3 == {ACQ_IDX_W{1'b0}});
+    last_s4 <= (index_s3 == INDEX_LAST);
+    wrap1_s4 <= (index_s3 == INDEX_WRAP1);
+    low_s4 <= (index_s3 <= 11'd1);
+    left_s4[0] <= (index_s3 >= 11'd2);
+    left_s4[1] <= (index_s3 >= 11'd3);
+    left_s4[2] <= (index_s3 >= 11'd4);
+    sum_s4 <= nc_sum[ACQ_MAG_W] ? {ACQ_MAG_W{1'b1}} : nc_sum[ACQ_MAG_W-1:0];
+    last_ms_s4 <= last_ms_s3;
+    buf_s4 <= buf_s3;
   end
 
-  assign sumsq = {1'b0, re_sq_s1} + {1'b0, im_sq_s1};
+  assign re_high = {re_s0[ACQ_FFT_W-1], re_s0[ACQ_FFT_W-1:HALF_W]};
+  assign re_low = {1'b0, re_s0[HALF_W-1:0]};
+  assign im_high = {im_s0[ACQ_FFT_W-1], im_s0[ACQ_FFT_W-1:HALF_W]};
+  assign im_low = {1'b0, im_s0[HALF_W-1:0]};
+  assign sumsq = {high_s2, {HALF_W{1'b0}}} + {{HALF_W{low_s2[PART_W-1]}}, low_s2};
 
   // The sum of two squares of 20-bit values stays below 2^39
   assign unused_sumsq_bits = ^{sumsq[SUMSQ_W-1], sumsq[ACQ_MAG_SHIFT-1:0]};
-  assign nc_sum = {1'b0, old_s2} + {1'b0, mag_s2};
+  assign nc_sum = {1'b0, old_s3} + {1'b0, mag_s3};
 
-  // Buffers: the running sum is read at s0 and written back at s3
+  // Buffers: the running sum is read at s0 and written back at s4
   assign rmw_rd = valid_s0 && !first_ms_s0;
 
   always @(posedge clk_core) begin
@@ -244,9 +282,9 @@ module kap_acq_ncoh (
       .ADDR_W(ACQ_IDX_W)
   ) u_buf0 (
       .clk    (clk_core),
-      .wr_en  (valid_s3 && (buf_s3 == BUF0)),
-      .wr_addr(index_s3),
-      .wr_data(sum_s3),
+      .wr_en  (valid_s4 && (buf_s4 == BUF0)),
+      .wr_addr(index_s4),
+      .wr_data(sum_s4),
       .rd_en  ((rmw_rd && (buf_s0 == BUF0)) || (acq_pub_rd_en && (pub_buf == BUF0))),
       .rd_addr((rmw_rd && (buf_s0 == BUF0)) ? index_s0 : acq_pub_rd_addr),
       .rd_data(rd_data0)
@@ -258,9 +296,9 @@ module kap_acq_ncoh (
       .ADDR_W(ACQ_IDX_W)
   ) u_buf1 (
       .clk    (clk_core),
-      .wr_en  (valid_s3 && (buf_s3 == BUF1)),
-      .wr_addr(index_s3),
-      .wr_data(sum_s3),
+      .wr_en  (valid_s4 && (buf_s4 == BUF1)),
+      .wr_addr(index_s4),
+      .wr_data(sum_s4),
       .rd_en  ((rmw_rd && (buf_s0 == BUF1)) || (acq_pub_rd_en && (pub_buf == BUF1))),
       .rd_addr((rmw_rd && (buf_s0 == BUF1)) ? index_s0 : acq_pub_rd_addr),
       .rd_data(rd_data1)
@@ -272,9 +310,9 @@ module kap_acq_ncoh (
       .ADDR_W(ACQ_IDX_W)
   ) u_buf2 (
       .clk    (clk_core),
-      .wr_en  (valid_s3 && (buf_s3 == BUF2)),
-      .wr_addr(index_s3),
-      .wr_data(sum_s3),
+      .wr_en  (valid_s4 && (buf_s4 == BUF2)),
+      .wr_addr(index_s4),
+      .wr_data(sum_s4),
       .rd_en  ((rmw_rd && (buf_s0 == BUF2)) || (acq_pub_rd_en && (pub_buf == BUF2))),
       .rd_addr((rmw_rd && (buf_s0 == BUF2)) ? index_s0 : acq_pub_rd_addr),
       .rd_data(rd_data2)
@@ -284,12 +322,14 @@ module kap_acq_ncoh (
   kap_acq_peak u_peak (
       .clk_core      (clk_core),
       .rst_core_n    (rst_core_n),
-      .acq_valid     (valid_s3 && last_ms_s3),
-      .acq_index     (index_s3),
-      .acq_first     (first_s3),
-      .acq_last      (last_s3),
-      .acq_wrap1     (wrap1_s3),
-      .acq_value     (sum_s3),
+      .acq_valid     (valid_s4 && last_ms_s4),
+      .acq_index     (index_s4),
+      .acq_first     (first_s4),
+      .acq_last      (last_s4),
+      .acq_wrap1     (wrap1_s4),
+      .acq_low       (low_s4),
+      .acq_left      (left_s4),
+      .acq_value     (sum_s4),
       .acq_done      (peak_done),
       .acq_peak      (peak_value),
       .acq_peak_index(peak_index),

@@ -11,6 +11,8 @@ module kap_acq_peak (
     acq_first,
     acq_last,
     acq_wrap1,
+    acq_low,
+    acq_left,
     acq_value,
     acq_done,
     acq_peak,
@@ -31,6 +33,8 @@ module kap_acq_peak (
   input wire acq_first;
   input wire acq_last;
   input wire acq_wrap1;
+  input wire acq_low;
+  input wire [2:0] acq_left;
   input wire [ACQ_MAG_W-1:0] acq_value;
   output wire acq_done;
   output wire [ACQ_MAG_W-1:0] acq_peak;
@@ -70,7 +74,7 @@ module kap_acq_peak (
   wire [ACQ_MAG_W-1:0] second_next;
 
   // The sums and the index also drive the buffer RAMs, so the tracker takes its
-  // own copies. Index 0, 2,046 and 2,047 arrive decoded.
+  // own copies. Index 0, 2,046 and 2,047 and the window limits arrive decoded.
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       in_valid <= 1'b0;
@@ -83,12 +87,10 @@ module kap_acq_peak (
     in_index <= acq_index;
     in_value <= acq_value;
     in_first <= acq_first;
-    in_last <= acq_last;
+    in_last  <= acq_last;
     in_wrap1 <= acq_wrap1;
-    in_low <= (acq_index <= 11'd1);
-    in_left[0] <= (acq_index >= 11'd2);
-    in_left[1] <= (acq_index >= 11'd3);
-    in_left[2] <= (acq_index >= 11'd4);
+    in_low   <= acq_low;
+    in_left  <= acq_left;
   end
 
   // The window test uses flags of where the peak was set, not its index

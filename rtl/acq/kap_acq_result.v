@@ -42,6 +42,7 @@ module kap_acq_result #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam PROD_W = ACQ_MAG_W + ACQ_THR_W;
+  localparam PART_W = PROD_W / 3;
   localparam STEP_W = 4;
   localparam [STEP_W-1:0] STEP_LAST = 4'd15;
   localparam V_W = ACQ_IDX_W + ACQ_LFSR_W;
@@ -98,6 +99,13 @@ module kap_acq_result #(
   wire [ACQ_PHASE_W-1:0] word;
   wire [PROD_W-1:0] addend;
   wire [PROD_W-1:0] peak_scaled;
+  wire [PROD_W-1:0] product_doubled;
+  wire [PART_W:0] product_low;
+  wire [PART_W:0] product_mid;
+  wire [PART_W:0] product_mid_carry;
+  wire [PART_W:0] product_mid_sum;
+  wire [PART_W-1:0] product_high;
+  wire [PART_W-1:0] product_high_carry;
   wire [ACQ_IDX_W-1:0] phase_sample;
   wire [V_W-1:0] phase_wide;
   wire [V_W-1:0] phase_value;
@@ -113,6 +121,19 @@ module kap_acq_result #(
   // Threshold times second, most significant bit first
   assign addend = acq_thr[STEP_LAST-step] ? {{ACQ_THR_W{1'b0}}, second} : {PROD_W{1'b0}};
   assign peak_scaled = {{(ACQ_THR_W - 8) {1'b0}}, peak, 8'd0};
+
+  // The ratio step adds three 16-bit parts, the upper two carry-selected,
+  // because synthesis built the whole 48-bit sum as one ripple chain that
+  // missed the clock
+  assign product_doubled = {product[PROD_W-2:0], 1'b0};
+  assign product_low = {1'b0, product_doubled[PART_W-1:0]} + {1'b0, addend[PART_W-1:0]};
+  assign product_mid = {1'b0, product_doubled[2*PART_W-1:PART_W]} +
+      {1'b0, addend[2*PART_W-1:PART_W]};
+  assign product_mid_carry = {1'b0, product_doubled[2*PART_W-1:PART_W]} +
+      {1'b0, addend[2*PART_W-1:PART_W]} + 1'b1;
+  assign product_mid_sum = product_low[PART_W] ? product_mid_carry : product_mid;
+  assign product_high = product_doubled[PROD_W-1:2*PART_W] + addend[PROD_W-1:2*PART_W];
+  assign product_high_carry = product_doubled[PROD_W-1:2*PART_W] + addend[PROD_W-1:2*PART_W] + 1'b1;
 
   // Code phase at T_s: q = -tau, v = q x L with L = 2^n - 1
   assign phase_sample = {ACQ_IDX_W{1'b0}} - tau;
@@ -180,7 +201,11 @@ module kap_acq_result #(
             end
           end
           ACQ_RES_RATIO: begin
-            product <= {product[PROD_W-2:0], 1'b0} + addend;
+            product <= {
+              product_mid_sum[PART_W] ? product_high_carry : product_high,
+              product_mid_sum[PART_W-1:0],
+              product_low[PART_W-1:0]
+            };
             step <= step + 1'b1;
             if (step == STEP_LAST) begin
               chip <= phase_value[V_W-1:ACQ_IDX_W];

@@ -4,7 +4,9 @@
 // length of that OR, which equals the bit length of the largest component,
 // becomes the code exponent a few cycles after the frame. A correlation frame is
 // multiplied by the conjugate spectrum of its code, shifted down by that
-// exponent with rounding and saturated to the inverse engine's 20 bits.
+// exponent with rounding and saturated to the inverse engine's 20 bits. The
+// products come from the FFT engine's carry-save multiplier, and the sums that
+// finish them add a low half and a carry-selected high half.
 module kap_acq_xspec (
     clk_core,
     rst_core_n,
@@ -32,6 +34,7 @@ module kap_acq_xspec (
 
   localparam PROD_W = ACQ_FFT_W + ACQ_SPEC_W;
   localparam SUM_W = PROD_W + 1;
+  localparam LOW_W = SUM_W / 2;
   localparam ROUND_W = SUM_W + 1;
   localparam ABS_W = ACQ_SPEC_W + 1;
   localparam SPEC_AW = ACQ_IDX_W + 1;
@@ -126,22 +129,52 @@ module kap_acq_xspec (
   reg signed [ACQ_FFT_W-1:0] x_im_s1;
   reg corr_valid_s2;
   reg corr_first_s2;
-  reg signed [PROD_W-1:0] rr_s2;
-  reg signed [PROD_W-1:0] ii_s2;
-  reg signed [PROD_W-1:0] ir_s2;
-  reg signed [PROD_W-1:0] ri_s2;
+  reg signed [ACQ_FFT_W-1:0] x_re_s2;
+  reg signed [ACQ_FFT_W-1:0] x_im_s2;
+  reg signed [ACQ_SPEC_W-1:0] c_re_s2;
+  reg signed [ACQ_SPEC_W-1:0] c_im_s2;
   reg corr_valid_s3;
   reg corr_first_s3;
-  reg signed [SUM_W-1:0] z_re_s3;
-  reg signed [SUM_W-1:0] z_im_s3;
+  wire [PROD_W-1:0] rr_sum_s3;
+  wire [PROD_W-1:0] rr_carry_s3;
+  wire [PROD_W-1:0] ii_sum_s3;
+  wire [PROD_W-1:0] ii_carry_s3;
+  wire [PROD_W-1:0] ir_sum_s3;
+  wire [PROD_W-1:0] ir_carry_s3;
+  wire [PROD_W-1:0] ri_sum_s3;
+  wire [PROD_W-1:0] ri_carry_s3;
   reg corr_valid_s4;
   reg corr_first_s4;
-  reg signed [ROUND_W-1:0] z_re_s4;
-  reg signed [ROUND_W-1:0] z_im_s4;
+  reg [PROD_W-1:0] rr_s4;
+  reg [PROD_W-1:0] ii_s4;
+  reg [PROD_W-1:0] ir_s4;
+  reg [PROD_W-1:0] ri_s4;
+  reg corr_valid_s5;
+  reg corr_first_s5;
+  reg signed [SUM_W-1:0] z_re_s5;
+  reg signed [SUM_W-1:0] z_im_s5;
+  reg signed [ROUND_W-1:0] round_half_s5;
+  reg corr_valid_s6;
+  reg corr_first_s6;
+  reg signed [ROUND_W-1:0] z_re_s6;
+  reg signed [ROUND_W-1:0] z_im_s6;
+  reg [ACQ_EXP_W-1:0] exp_s5;
+  reg [ACQ_EXP_W-1:0] exp_s6;
 
   wire [ACQ_SPEC_W*2-1:0] spec_rd_data;
   wire signed [ACQ_SPEC_W-1:0] c_re;
   wire signed [ACQ_SPEC_W-1:0] c_im;
+  // The top bit of each product's sum is the carry out of PROD_W bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SUM_W-1:0] rr_total;
+  wire [SUM_W-1:0] ii_total;
+  wire [SUM_W-1:0] ir_total;
+  wire [SUM_W-1:0] ri_total;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SUM_W-1:0] rr_wide;
+  wire [SUM_W-1:0] ii_wide;
+  wire [SUM_W-1:0] ir_wide;
+  wire [SUM_W-1:0] ri_flip;
   wire signed [ROUND_W-1:0] round_half;
   wire signed [ROUND_W-1:0] shifted_re;
   wire signed [ROUND_W-1:0] shifted_im;
@@ -286,6 +319,10 @@ module kap_acq_xspec (
       corr_first_s3 <= 1'b0;
       corr_valid_s4 <= 1'b0;
       corr_first_s4 <= 1'b0;
+      corr_valid_s5 <= 1'b0;
+      corr_first_s5 <= 1'b0;
+      corr_valid_s6 <= 1'b0;
+      corr_first_s6 <= 1'b0;
       acq_inv_valid <= 1'b0;
       acq_inv_first <= 1'b0;
       acq_iv_push   <= 1'b0;
@@ -298,9 +335,13 @@ module kap_acq_xspec (
       corr_first_s3 <= corr_first_s2;
       corr_valid_s4 <= corr_valid_s3;
       corr_first_s4 <= corr_first_s3;
-      acq_inv_valid <= corr_valid_s4;
-      acq_inv_first <= corr_first_s4;
-      acq_iv_push   <= corr_first_s4;
+      corr_valid_s5 <= corr_valid_s4;
+      corr_first_s5 <= corr_first_s4;
+      corr_valid_s6 <= corr_valid_s5;
+      corr_first_s6 <= corr_first_s5;
+      acq_inv_valid <= corr_valid_s6;
+      acq_inv_first <= corr_first_s6;
+      acq_iv_push   <= corr_first_s6;
     end
   end
 
@@ -311,25 +352,84 @@ module kap_acq_xspec (
     exp_s2  <= exp_s1;
     exp_s3  <= exp_s2;
     exp_s4  <= exp_s3;
-    rr_s2   <= x_re_s1 * c_re;
-    ii_s2   <= x_im_s1 * c_im;
-    ir_s2   <= x_im_s1 * c_re;
-    ri_s2   <= x_re_s1 * c_im;
-    z_re_s3 <= rr_s2 + ii_s2;
-    z_im_s3 <= ir_s2 - ri_s2;
-    z_re_s4 <= z_re_s3 + round_half;
-    z_im_s4 <= z_im_s3 + round_half;
+    exp_s5  <= exp_s4;
+    exp_s6  <= exp_s5;
+
+    // Spectrum word leaves the RAM's row select
+    x_re_s2 <= x_re_s1;
+    x_im_s2 <= x_im_s1;
+    c_re_s2 <= c_re;
+    c_im_s2 <= c_im;
   end
 
-  assign round_half = (exp_s3 == {ACQ_EXP_W{1'b0}}) ? {ROUND_W{1'b0}} :
-      ({{(ROUND_W - 1) {1'b0}}, 1'b1} <<< (exp_s3 - 1'b1));
-  assign shifted_re = z_re_s4 >>> exp_s4;
-  assign shifted_im = z_im_s4 >>> exp_s4;
+  // Carry-save products
+  kap_fft_mul u_rr (
+      .clk_core (clk_core),
+      .mul_x    (x_re_s2),
+      .mul_w    (c_re_s2),
+      .mul_sum  (rr_sum_s3),
+      .mul_carry(rr_carry_s3)
+  );
+
+  kap_fft_mul u_ii (
+      .clk_core (clk_core),
+      .mul_x    (x_im_s2),
+      .mul_w    (c_im_s2),
+      .mul_sum  (ii_sum_s3),
+      .mul_carry(ii_carry_s3)
+  );
+
+  kap_fft_mul u_ir (
+      .clk_core (clk_core),
+      .mul_x    (x_im_s2),
+      .mul_w    (c_re_s2),
+      .mul_sum  (ir_sum_s3),
+      .mul_carry(ir_carry_s3)
+  );
+
+  kap_fft_mul u_ri (
+      .clk_core (clk_core),
+      .mul_x    (x_re_s2),
+      .mul_w    (c_im_s2),
+      .mul_sum  (ri_sum_s3),
+      .mul_carry(ri_carry_s3)
+  );
+
+  // The rows add up to each product modulo 2^PROD_W, which holds it whole
+  assign rr_total = add_split({1'b0, rr_sum_s3}, {1'b0, rr_carry_s3}, 1'b0);
+  assign ii_total = add_split({1'b0, ii_sum_s3}, {1'b0, ii_carry_s3}, 1'b0);
+  assign ir_total = add_split({1'b0, ir_sum_s3}, {1'b0, ir_carry_s3}, 1'b0);
+  assign ri_total = add_split({1'b0, ri_sum_s3}, {1'b0, ri_carry_s3}, 1'b0);
+  assign rr_wide  = {rr_s4[PROD_W-1], rr_s4};
+  assign ii_wide  = {ii_s4[PROD_W-1], ii_s4};
+  assign ir_wide  = {ir_s4[PROD_W-1], ir_s4};
+  assign ri_flip  = ~{ri_s4[PROD_W-1], ri_s4};
+
+  always @(posedge clk_core) begin
+    rr_s4 <= rr_total[PROD_W-1:0];
+    ii_s4 <= ii_total[PROD_W-1:0];
+    ir_s4 <= ir_total[PROD_W-1:0];
+    ri_s4 <= ri_total[PROD_W-1:0];
+
+    // Conjugate product
+    z_re_s5 <= add_split(rr_wide, ii_wide, 1'b0);
+    z_im_s5 <= add_split(ir_wide, ri_flip, 1'b1);
+    round_half_s5 <= round_half;
+
+    // Rounding
+    z_re_s6 <= z_re_s5 + round_half_s5;
+    z_im_s6 <= z_im_s5 + round_half_s5;
+  end
+
+  assign round_half = (exp_s4 == {ACQ_EXP_W{1'b0}}) ? {ROUND_W{1'b0}} :
+      ({{(ROUND_W - 1) {1'b0}}, 1'b1} <<< (exp_s4 - 1'b1));
+  assign shifted_re = z_re_s6 >>> exp_s6;
+  assign shifted_im = z_im_s6 >>> exp_s6;
 
   always @(posedge clk_core) begin
     acq_inv_re <= sat20(shifted_re);
     acq_inv_im <= sat20(shifted_im);
-    acq_iv_tag <= {exp_s4, frame_tag};
+    acq_iv_tag <= {exp_s6, frame_tag};
   end
 
   function signed [ACQ_SPEC_W-1:0] sat16;
@@ -355,6 +455,22 @@ module kap_acq_xspec (
       end else begin
         sat20 = value[ACQ_FFT_W-1:0];
       end
+    end
+  endfunction
+
+  // Sum of a low half and a carry-selected high half, modulo 2^SUM_W
+  function [SUM_W-1:0] add_split;
+    input [SUM_W-1:0] a;
+    input [SUM_W-1:0] b;
+    input carry_in;
+    reg [LOW_W:0] low;
+    reg [SUM_W-LOW_W-1:0] high;
+    reg [SUM_W-LOW_W-1:0] high_carry;
+    begin
+      low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]} + {{LOW_W{1'b0}}, carry_in};
+      high = a[SUM_W-1:LOW_W] + b[SUM_W-1:LOW_W];
+      high_carry = a[SUM_W-1:LOW_W] + b[SUM_W-1:LOW_W] + 1'b1;
+      add_split = {low[LOW_W] ? high_carry : high, low[LOW_W-1:0]};
     end
   endfunction
 

@@ -37,6 +37,9 @@ module kap_acqfe_capture (
   localparam TAG_FIRST_LSB = 2;
   localparam TAG_ERA_LSB = 2 + ACQ_COUNT_W;
   localparam LANE_W = 3;
+  localparam NCO_LOW_W = ACQ_PHASE_W / 2;
+  localparam BLOCK_W = ACQ_COUNT_W - LANE_W;
+  localparam BLOCK_LOW_W = BLOCK_W / 2;
   localparam [LANE_W-1:0] LANE_LAST = 3'd7;
   localparam signed [ACQ_ACC_W:0] SMP_MAX = 19'sd127;
   localparam signed [ACQ_ACC_W:0] SMP_MIN = -19'sd128;
@@ -76,6 +79,9 @@ module kap_acqfe_capture (
   reg [ACQ_WORD_W-1:0] ser_data;
   reg [ACQ_COUNT_W-1:0] ser_count;
   reg [ACQ_COUNT_W-1:LANE_W] ser_block_next;
+  wire [BLOCK_LOW_W:0] block_low;
+  wire [BLOCK_W-BLOCK_LOW_W-1:0] block_high;
+  wire [BLOCK_W-BLOCK_LOW_W-1:0] block_high_next;
   reg ser_restart;
   reg ser_restart_lane0;
   reg [ACQ_ERA_W-1:0] ser_era;
@@ -122,8 +128,11 @@ module kap_acqfe_capture (
   wire [ACQ_COUNT_W-1:0] sample_count;
   wire [ACQ_COUNT_W-1:0] sample_next;
   wire [LANE_W-1:0] lane_next;
-  wire [ACQ_PHASE_W-1:0] theta_now;
-  wire [ACQ_PHASE_W-1:0] rho_now;
+  wire [ACQ_PHASE_W:0] rho_step;
+  // Only the rate's sum carries into the sample count
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ACQ_PHASE_W:0] theta_step;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [ACQ_PHASE_W:0] rho_sum;
   wire [ACQ_COUNT_W-1:0] first_now;
   wire [ACQ_IN_W-1:0] lane_i;
@@ -144,6 +153,11 @@ module kap_acqfe_capture (
   wire signed [ACQ_ACC_W:0] half;
   wire signed [ACQ_ACC_W:0] shifted_i;
   wire signed [ACQ_ACC_W:0] shifted_q;
+
+  // The next block count, as a low half and a carry-selected high half
+  assign block_low = {1'b0, hold_count[LANE_W+:BLOCK_LOW_W]} + 1'b1;
+  assign block_high = hold_count[ACQ_COUNT_W-1:LANE_W+BLOCK_LOW_W];
+  assign block_high_next = block_high + 1'b1;
 
   assign take = sp_blk_acq_valid && acqfe_blk_ready;
   assign acqfe_blk_ready = ready_enable && !hold_full;
@@ -224,7 +238,9 @@ module kap_acqfe_capture (
     if (load) begin
       ser_data <= hold_data;
       ser_count <= hold_count;
-      ser_block_next <= hold_count[ACQ_COUNT_W-1:LANE_W] + 1'b1;
+      ser_block_next <= {
+        block_low[BLOCK_LOW_W] ? block_high_next : block_high, block_low[BLOCK_LOW_W-1:0]
+      };
       ser_era <= hold_era;
     end
   end
@@ -241,9 +257,12 @@ module kap_acqfe_capture (
   assign unused_count_lane = ser_count[LANE_W-1:0];
   assign lane_i = ser_data[ser_lane*ACQ_LANE_STRIDE+:ACQ_IN_W];
   assign lane_q = ser_data[ser_lane*ACQ_LANE_STRIDE+ACQ_IN_W+:ACQ_IN_W];
-  assign theta_now = restart_sample ? {ACQ_PHASE_W{1'b0}} : theta;
-  assign rho_now = restart_sample ? {ACQ_PHASE_W{1'b0}} : rho;
-  assign rho_sum = {1'b0, rho_now} + {1'b0, run_rate};
+
+  // A restart loads the rate, which never carries, so the restart selects
+  // after the add rather than before it. The phase does the same.
+  assign rho_step = add_split(rho, run_rate);
+  assign rho_sum = restart_sample ? {1'b0, run_rate} : rho_step;
+  assign theta_step = add_split(theta, run_if);
   assign first_now = restart_sample ? sample_count : next_first;
 
   // NCOs
@@ -256,7 +275,7 @@ module kap_acqfe_capture (
     end else begin
       emit_valid_s0 <= ser_busy;
       if (ser_busy) begin
-        theta <= theta_now + run_if;
+        theta <= restart_sample ? run_if : theta_step[ACQ_PHASE_W-1:0];
         rho   <= rho_sum[ACQ_PHASE_W-1:0];
         if (rho_sum[ACQ_PHASE_W]) begin
           next_first <= sample_next;
@@ -270,7 +289,7 @@ module kap_acqfe_capture (
   always @(posedge clk_core) begin
     emit_i_s0 <= lane_i;
     emit_q_s0 <= lane_q;
-    emit_index_s0 <= theta_now[ACQ_PHASE_W-1-:ACQ_TAB_IDX_W];
+    emit_index_s0 <= restart_sample ? {ACQ_TAB_IDX_W{1'b0}} : theta[ACQ_PHASE_W-1-:ACQ_TAB_IDX_W];
     emit_tag_s0[TAG_CLOSE_BIT] <= rho_sum[ACQ_PHASE_W];
     emit_tag_s0[TAG_RESTART_BIT] <= restart_sample;
     emit_tag_s0[TAG_FIRST_LSB+:ACQ_COUNT_W] <= first_now;
@@ -384,6 +403,23 @@ module kap_acqfe_capture (
       end else begin
         saturate = value[ACQ_SMP_W-1:0];
       end
+    end
+  endfunction
+
+  // NCO sum with its carry out, as a low half and a carry-selected high half,
+  // because synthesis built the plain sum as one ripple chain behind the
+  // restart select
+  function [ACQ_PHASE_W:0] add_split;
+    input [ACQ_PHASE_W-1:0] a;
+    input [ACQ_PHASE_W-1:0] b;
+    reg [NCO_LOW_W:0] low;
+    reg [ACQ_PHASE_W-NCO_LOW_W:0] high;
+    reg [ACQ_PHASE_W-NCO_LOW_W:0] high_carry;
+    begin
+      low = {1'b0, a[NCO_LOW_W-1:0]} + {1'b0, b[NCO_LOW_W-1:0]};
+      high = {1'b0, a[ACQ_PHASE_W-1:NCO_LOW_W]} + {1'b0, b[ACQ_PHASE_W-1:NCO_LOW_W]};
+      high_carry = {1'b0, a[ACQ_PHASE_W-1:NCO_LOW_W]} + {1'b0, b[ACQ_PHASE_W-1:NCO_LOW_W]} + 1'b1;
+      add_split = {low[NCO_LOW_W] ? high_carry : high, low[NCO_LOW_W-1:0]};
     end
   endfunction
 

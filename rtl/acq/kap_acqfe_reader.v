@@ -74,6 +74,8 @@ module kap_acqfe_reader (
   reg [ACQ_RING_AW-1:0] rd_rel;
   reg [LEFT_W-1:0] rd_left;
   reg [ACQ_CF_AW:0] rd_pending;
+  reg [ACQ_CF_AW:0] rd_stale;
+  wire rd_keep;
 
   reg st_busy;
   reg [ACQ_IDX_W-1:0] st_count;
@@ -129,6 +131,19 @@ module kap_acqfe_reader (
   assign acq_rd_req = rd_active && !acq_flush && ((buf_level + rd_pending) < BUF_FULL);
   assign acq_rd_addr = rd_rel;
 
+  // Words still in flight at a flush arrive after it and are dropped
+  assign rd_keep = acq_rd_valid && (rd_stale == {(ACQ_CF_AW + 1) {1'b0}});
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      rd_stale <= {(ACQ_CF_AW + 1) {1'b0}};
+    end else if (acq_flush) begin
+      rd_stale <= rd_stale + rd_pending - {{ACQ_CF_AW{1'b0}}, acq_rd_valid};
+    end else if (acq_rd_valid && !rd_keep) begin
+      rd_stale <= rd_stale - 1'b1;
+    end
+  end
+
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       rd_active <= 1'b0;
@@ -151,7 +166,7 @@ module kap_acqfe_reader (
         end
       end
       case ({
-        acq_rd_gnt, acq_rd_valid
+        acq_rd_gnt, rd_keep
       })
         2'b10:   rd_pending <= rd_pending + 1'b1;
         2'b01:   rd_pending <= rd_pending - 1'b1;
@@ -168,7 +183,7 @@ module kap_acqfe_reader (
       .clk      (clk_core),
       .rst_n    (rst_core_n),
       .clear    (acq_flush),
-      .push     (acq_rd_valid),
+      .push     (rd_keep),
       .push_data(acq_rd_data),
       .full     (unused_buf_full),
       .pop      (st_pop),

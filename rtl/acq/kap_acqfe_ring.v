@@ -4,7 +4,8 @@
 // snapshot then starts at the next write position, and the marker read at
 // that boundary gives T_s. While frozen the single RAM port serves the coarse
 // reader first and the fine stage second, at addresses relative to the
-// snapshot start.
+// snapshot start. The RAM port is registered, so a granted read returns its
+// word two cycles after the grant.
 module kap_acqfe_ring (
     clk_core,
     rst_core_n,
@@ -138,8 +139,12 @@ module kap_acqfe_ring (
   wire [SUM_W-1:0] read_sum;
   wire [SUM_W-1:0] read_wrap;
   wire [ACQ_RING_AW-1:0] read_addr;
-  wire ram_en;
-  wire [ACQ_RING_AW-1:0] ram_addr;
+  reg ram_en;
+  reg ram_write;
+  reg [ACQ_RING_AW-1:0] ram_addr;
+  reg [ACQ_WORD_W-1:0] ram_data;
+  reg read_c_s1;
+  reg read_f_s1;
 
   wire [ACQ_MARK_W-1:0] mark_rd_data;
 
@@ -337,16 +342,30 @@ module kap_acqfe_ring (
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
+      read_c_s1 <= 1'b0;
+      read_f_s1 <= 1'b0;
       acq_rd_c_valid <= 1'b0;
       acq_rd_f_valid <= 1'b0;
+      ram_en <= 1'b0;
+      ram_write <= 1'b0;
     end else begin
-      acq_rd_c_valid <= acq_rd_c_gnt;
-      acq_rd_f_valid <= acq_rd_f_gnt;
+      read_c_s1 <= acq_rd_c_gnt;
+      read_f_s1 <= acq_rd_f_gnt;
+      acq_rd_c_valid <= read_c_s1;
+      acq_rd_f_valid <= read_f_s1;
+      ram_en <= frozen ? read_any : ring_wr_en;
+      ram_write <= !frozen;
     end
   end
 
-  assign ram_en   = frozen ? read_any : ring_wr_en;
-  assign ram_addr = frozen ? read_addr : ring_wr_addr;
+  // The RAM port takes one cycle after the decision. The freeze and the
+  // macros' address pins are both heavily loaded, so the two must not meet
+  // in one cycle. Writes land a cycle later, which no read can overtake
+  // because the ring only freezes after the segment's last write.
+  always @(posedge clk_core) begin
+    ram_addr <= frozen ? read_addr : ring_wr_addr;
+    ram_data <= ring_wr_data;
+  end
 
   kap_ram_sp #(
       .WIDTH (ACQ_WORD_W),
@@ -355,9 +374,9 @@ module kap_acqfe_ring (
   ) u_ring (
       .clk    (clk_core),
       .en     (ram_en),
-      .wr_en  (!frozen),
+      .wr_en  (ram_write),
       .addr   (ram_addr),
-      .wr_data(ring_wr_data),
+      .wr_data(ram_data),
       .rd_data(acq_rd_data)
   );
 

@@ -390,6 +390,8 @@ module kap_acqseq #(
       .acq_corr_done        (corr_done),
       .acq_short_done       (short_done),
       .acq_code_finished    (code_finished),
+      .acq_res_push         (res_push),
+      .acq_coarse_valid     (coarse_valid),
       .acq_result_idle      (result_idle),
       .acq_new_request      (new_request),
       .acq_aborting         (aborting),

@@ -56,9 +56,36 @@ localparam signed [ACQ_EXP_W-1:0] ACQ_EF_MAX = 5'sd11;
 localparam ACQ_EF_BIAS = 19;
 localparam ACQ_CODE_AMP = 131072;
 localparam ACQ_SPEC_SHIFT = 2;
+
+// Shift schedules. Every frame takes the FFT engine's schedule rule with
+// level - target = 2h - S for h halvings in S stages. The halvings then come
+// late, where the words are large, so their rounding adds little gain. The
+// code frame halves 11 times, the inverse of a correlation frame 6 times and
+// the fine frame 6 times in its 8 stages.
 localparam [ACQ_STAGES-1:0] ACQ_SHIFT_CODE = 11'b111_1111_1111;
-localparam [ACQ_STAGES-1:0] ACQ_SHIFT_INV = 11'b000_0011_1111;
-localparam [ACQ_STAGES-1:0] ACQ_SHIFT_FINE = 11'b000_0011_1111;
+localparam [ACQ_STAGES-1:0] ACQ_SHIFT_INV = 11'b010_1010_1011;
+localparam [ACQ_STAGES-1:0] ACQ_SHIFT_FINE = 11'b000_0101_1111;
+
+// A correlation frame's forward schedule for E_f halvings, entry E_f from
+// the right. Entries 12 to 15 only pad the table to a power of two.
+localparam [16*ACQ_STAGES-1:0] ACQ_SHIFT_FWD = {
+    11'b111_1111_1111,
+    11'b111_1111_1111,
+    11'b111_1111_1111,
+    11'b111_1111_1111,
+    11'b111_1111_1111,
+    11'b011_1111_1111,
+    11'b010_1111_1111,
+    11'b010_1011_1111,
+    11'b010_1010_1111,
+    11'b010_1010_1011,
+    11'b010_1010_1010,
+    11'b010_1010_1000,
+    11'b010_1010_0000,
+    11'b010_1000_0000,
+    11'b010_0000_0000,
+    11'b000_0000_0000
+};
 
 // Cycles from acqseq_cf_go to the first rotated sample, which every source of
 // the forward engine's input matches
@@ -67,7 +94,7 @@ localparam ACQ_SRC_LAT = 4;
 // Cycles between the last frame of a bin and the first of the next, so the
 // non-coherent buffer roles settle, and after a code FFT that the same code's
 // frames follow, so its exponent is known
-localparam ACQ_BIN_GAP = 8;
+localparam ACQ_BIN_GAP = 10;
 localparam ACQ_CODE_GAP = 8;
 
 // Coarse frame reader word buffer

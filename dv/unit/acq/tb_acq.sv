@@ -366,6 +366,22 @@ module tb_acq;
     end
   endgenerate
 
+  // Frame issue, abort and completion cycles, to time the aborts
+  integer cycle = 0;
+  integer last_go_cycle = 0;
+  integer abort_pulse_cycle = 0;
+  integer done_cycle = 0;
+  integer wait_queue_end = 0;
+  integer push_cycle = 0;
+  always @(posedge clk_core) begin
+    cycle <= cycle + 1;
+    if (evt_result) push_cycle <= cycle;
+    if (u_acqseq.u_ctrl.go_any) last_go_cycle <= cycle;
+    if (u_acqseq.abort) abort_pulse_cycle <= cycle;
+    if (evt_done) done_cycle <= cycle;
+    if (u_acqseq.u_result.acq_wait_queue) wait_queue_end <= cycle + 1;
+  end
+
   // Shadow copy of the ring, taken from its write port
   reg [63:0] ring_shadow[0:RING_WORDS-1];
   always @(posedge clk_core) begin
@@ -377,9 +393,9 @@ module tb_acq;
   // Final sums of every bin, as they are written
   integer sums_fd;
   always @(posedge clk_core) begin
-    if (sums_fd != 0 && u_acqseq.u_ncoh.valid_s3 && u_acqseq.u_ncoh.last_ms_s3) begin
+    if (sums_fd != 0 && u_acqseq.u_ncoh.valid_s4 && u_acqseq.u_ncoh.last_ms_s4) begin
       $fwrite(sums_fd, "%0d %0d %0d %0d\n", u_acqseq.u_ncoh.bin_tag[44:40],
-              u_acqseq.u_ncoh.bin_tag[7:3], u_acqseq.u_ncoh.index_s3, u_acqseq.u_ncoh.sum_s3);
+              u_acqseq.u_ncoh.bin_tag[7:3], u_acqseq.u_ncoh.index_s4, u_acqseq.u_ncoh.sum_s4);
     end
   end
 
@@ -720,6 +736,9 @@ module tb_acq;
     reg_write(R_ABORT, 32'd0, 1'b0);
     while (done_seen < 1) @(posedge clk_core);
     check(($time - abort_cycle) < 100, "abort of a wait for the ring completes at once");
+    $display("FIGURE abort of a wait for the ring: done %0d cycles",
+             done_cycle - abort_pulse_cycle);
+    check((done_cycle - abort_pulse_cycle) <= 4, "abort of a wait for the ring within 4 cycles");
     reg_read(R_STATUS, status);
     check(status[5] == 1'b1, "the aborted request reports ABORTED");
     reg_read(R_TAGS, value);
@@ -829,6 +848,138 @@ module tb_acq;
     check(value[23:16] == 8'd8, "the queued request completed last");
     reg_read(R_RING_WAIT, value);
     check(value == 32'd0, "the reused snapshot after an abort needs no wait");
+    test_abort_waits();
+  endtask
+
+  // Aborts of waits for room and of a search in mid-frame. The figures count
+  // cycles from the abort pulse to ACQ_DONE, and from the last frame issued.
+  localparam integer ABORT_BOUND = 10_000;
+  task automatic test_abort_waits();
+    bit valid;
+    integer entry0;
+    integer dones;
+    integer pushed_at_abort;
+    integer drain;
+    integer taken;
+    integer offset;
+    integer saw_before;
+    integer saw_same;
+
+    entry0 = table_entry[0];
+
+    // X fills the queue, Y waits for room with its second code in flight,
+    // and W and V wait behind Y
+    dones  = done_seen;
+    settings(32'hFFFF_FFFF, 1, 1, 0, 1);
+    reg_write(R_PUSH, 32'd0, 1'b0);
+    settings(32'd3, 1, 1, 0, 1);
+    reg_write(R_PUSH, 32'd0, 1'b0);
+    settings(32'd1, 1, 1, 0, 1);
+    reg_write(R_PUSH, 32'd0, 1'b0);
+    reg_write(R_PUSH, 32'd0, 1'b0);
+    while (!u_acqseq.u_result.acq_wait_queue) @(posedge clk_core);
+    reg_read(R_TAGS, value);
+    check(value[15:8] == 8'd10, "the second request waits for room");
+    check(u_acqseq.u_ctrl.in_flight != 4'd0, "a frame of its next code is in the engines");
+    reg_write(R_ABORT, 32'd0, 1'b0);
+    pushed_at_abort = result_seen;
+    while (done_seen < dones + 2) @(posedge clk_core);
+    drain = done_cycle - last_go_cycle;
+    $display("FIGURE abort of a wait for room: wait ends %0d, done %0d, last issue %0d cycles",
+             wait_queue_end - abort_pulse_cycle, done_cycle - abort_pulse_cycle, drain);
+    check((done_cycle - abort_pulse_cycle) <= ABORT_BOUND, "abort of a wait for room within bound");
+    check((wait_queue_end - abort_pulse_cycle) <= 2, "the wait for room ends at once");
+
+    // The code in flight closes after the abort, and its result must not wait for room
+    repeat (200) @(posedge clk_core);
+    reg_read(R_STATUS, status);
+    check(status[5] && !status[4] && (status[21:16] == 6'd32),
+          "aborted while waiting for room: ABORTED, no wait, 32 results");
+    reg_read(R_TAGS, value);
+    check(value[23:16] == 8'd10, "the request waiting for room completed as aborted");
+    check(value[15:8] == 8'd11, "the queued request starts after the abort");
+
+    // W waits for room with nothing left in the engines
+    while (!u_acqseq.u_result.acq_wait_queue || (u_acqseq.u_ctrl.in_flight != 4'd0)) begin
+      @(posedge clk_core);
+    end
+    reg_write(R_ABORT, 32'd0, 1'b0);
+    while (done_seen < dones + 3) @(posedge clk_core);
+    $display("FIGURE abort of a wait for room, engines empty: done %0d cycles",
+             done_cycle - abort_pulse_cycle);
+    check((done_cycle - abort_pulse_cycle) <= 4, "abort of a wait for room alone within 4 cycles");
+    reg_read(R_STATUS, status);
+    check(status[5] && !status[4] && (status[21:16] == 6'd32), "the third request aborted too");
+    reg_read(R_TAGS, value);
+    check((value[23:16] == 8'd11) && (value[15:8] == 8'd12), "the last queued request starts");
+    repeat (20000) @(posedge clk_core);
+    check(result_seen == pushed_at_abort, "no result pushed after the aborts");
+
+    // The last request's result follows the 32 of the first request
+    taken = 0;
+    while (taken < 33) begin
+      read_result(valid);
+      if (valid) begin
+        check(words[0][31:24] == ((taken < 32) ? 8'd9 : 8'd12), $sformatf(
+              "result %0d after the aborted waits belongs to its request", taken));
+        reg_write(R_RES_POP, 32'd0, 1'b0);
+        taken = taken + 1;
+      end else if (done_seen < dones + 4) begin
+        repeat (100) @(posedge clk_core);
+      end else begin
+        break;
+      end
+    end
+    check(taken == 33, "33 results after the aborted waits");
+    while (done_seen < dones + 4) @(posedge clk_core);
+    reg_read(R_STATUS, status);
+    check(!status[5] && !status[0], "the last queued request completed normally");
+
+    // Abort landing just after the last frame of a code is issued, the longest drain
+    settings(32'd1 << entry0, 1, 2, 0, 1);
+    reg_write(R_PUSH, 32'd0, 1'b0);
+    @(posedge u_acqseq.u_ctrl.go_corr);
+    while (u_acqseq.u_ctrl.slot_left != 12'd3) @(posedge clk_core);
+    reg_write(R_ABORT, 32'd0, 1'b0);
+    pushed_at_abort = result_seen;
+    while (done_seen < dones + 5) @(posedge clk_core);
+    drain = done_cycle - last_go_cycle;
+    $display("FIGURE abort in mid-frame: done %0d, last issue %0d cycles",
+             done_cycle - abort_pulse_cycle, drain);
+    check((done_cycle - abort_pulse_cycle) <= ABORT_BOUND, "abort in mid-frame within bound");
+    reg_read(R_STATUS, status);
+    check(status[5] && !status[0], "the mid-frame abort reports ABORTED");
+    repeat (2000) @(posedge clk_core);
+    check(result_seen == pushed_at_abort, "no result pushed after the mid-frame abort");
+
+    // Abort swept across the push of a request's only result. An abort acting
+    // before the push discards it, one in the push cycle or later has no effect.
+    saw_before = 0;
+    saw_same   = 0;
+    for (offset = 12; offset <= 20; offset = offset + 1) begin
+      settings(32'd1 << entry0, 1, 1, 0, 1);
+      pushed_at_abort = result_seen;
+      reg_write(R_PUSH, 32'd0, 1'b0);
+      while (u_acqseq.u_result.state != 3'd2) @(posedge clk_core);
+      repeat (offset) @(posedge clk_core);
+      reg_write(R_ABORT, 32'd0, 1'b0);
+      while (done_seen < dones + 6 + (offset - 12)) @(posedge clk_core);
+      repeat (200) @(posedge clk_core);
+      reg_read(R_STATUS, status);
+      if (result_seen != pushed_at_abort) begin
+        check((abort_pulse_cycle >= push_cycle) && !status[5], $sformatf(
+              "abort %0d cycles after the push: result kept, not aborted",
+              abort_pulse_cycle - push_cycle
+              ));
+        if (abort_pulse_cycle == push_cycle) saw_same = saw_same + 1;
+        reg_write(R_RES_POP, 32'd0, 1'b0);
+      end else begin
+        check(status[5], "abort before the push: no result, aborted");
+        saw_before = saw_before + 1;
+      end
+    end
+    check((saw_before > 0) && (saw_same > 0),
+          "the sweep hit the push cycle and the cycles before it");
   endtask
 
   initial begin
