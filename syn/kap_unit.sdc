@@ -8,11 +8,6 @@ create_clock -name clk_core -period $core_period [get_ports clk_core]
 if {[llength [get_ports -quiet clk_sample]] > 0} {
   create_clock -name clk_sample -period $sample_period [get_ports clk_sample]
 
-  # Only the Gray-coded FIFO pointers, the FIFO words behind them and the
-  # synchronizers cross between the clocks, so no path between them is timed.
-  set_clock_groups -asynchronous \
-      -group [get_clocks clk_core] \
-      -group [get_clocks clk_sample]
   set_clock_uncertainty -setup 200 [get_clocks clk_sample]
   set_clock_uncertainty -hold 20 [get_clocks clk_sample]
 }
@@ -37,6 +32,32 @@ set_output_delay -min [expr {-0.02 * $core_period}] -clock clk_core [all_outputs
 if {[llength $sample_inputs] > 0} {
   set_input_delay -max [expr {0.40 * $sample_period}] -clock clk_sample $sample_inputs
   set_input_delay -min [expr {0.02 * $sample_period}] -clock clk_sample $sample_inputs
+}
+
+# Sample FIFO crossing
+#
+# These are the block's exceptions (see the top-level constraints), with the
+# names that kap_sp has as a top. The FIFO pointers, the stored words and the
+# handshake get one core period of data path, hold is not checked between the
+# clocks, and the core reset into the sample-side reset synchronizers is not
+# timed against clk_core.
+if {[llength [get_cells -quiet u_fifo.mem*]] > 0} {
+  set gray_into_core [get_cells [list \
+      u_fifo.u_wr_gray_sync.g_bit*.u_sync.chain\[0\]* \
+      u_fifo.u_wr_up_sync.chain\[0\]*]]
+  set gray_into_sample [get_cells [list \
+      u_fifo.u_rd_gray_sync.g_bit*.u_sync.chain\[0\]* \
+      u_fifo.u_rd_ack_sync.chain\[0\]*]]
+  set_max_delay -ignore_clock_latency $core_period \
+      -from [get_clocks clk_sample] -to $gray_into_core
+  set_max_delay -ignore_clock_latency $core_period \
+      -from [get_clocks clk_core] -to $gray_into_sample
+  set_max_delay -ignore_clock_latency $core_period \
+      -from [get_cells u_fifo.mem*] -to [get_clocks clk_core]
+  set_false_path -hold -from [get_clocks clk_sample] -to [get_clocks clk_core]
+  set_false_path -hold -from [get_clocks clk_core] -to [get_clocks clk_sample]
+  set_false_path -from [get_ports rst_core_n] \
+      -to [get_cells [list u_core_rst_sync.stage* u_fifo.u_wr_rst.stage*]]
 }
 
 # Port environment
