@@ -64,3 +64,98 @@ endef
 
 # Compile without running, for the mutant build check
 SIM_COMPILE_ONLY ?= --lint-only
+
+# Layout: the stock OpenROAD-flow-scripts flow with laypnr as its OpenROAD, started
+# from the synthesized netlist. The flow's own synthesis is held back with -o, so the
+# netlist and constraints are copied in as its results instead.
+PNR_EXE     ?= $(shell command -v laypnr)
+PNR_CORES   ?= 4
+PNR_DIR     ?= $(BUILD)/pnr
+PNR_TARGET  ?= finish
+PNR_NETLIST ?= $(SYNTH_DIR)/kap_bbp.v
+PNR_RESULTS  = $(abspath $(PNR_DIR))/results/asap7/kap_bbp/base
+
+define pnr_recipe
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(PNR_EXE)" || { echo "pnr: laypnr is not on PATH"; exit 1; }
+	@test -s $(PNR_NETLIST) || { echo "pnr: $(PNR_NETLIST) is missing, run make synth first"; exit 1; }
+	mkdir -p $(PNR_RESULTS)
+	if ! cmp -s $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v || \
+	   ! cmp -s syn/kap_bbp.sdc $(PNR_RESULTS)/1_2_yosys.sdc || \
+	   ! cmp -s syn/config.mk $(PNR_RESULTS)/config.mk; then \
+	  rm -rf $(abspath $(PNR_DIR))/results $(abspath $(PNR_DIR))/logs \
+	    $(abspath $(PNR_DIR))/reports $(abspath $(PNR_DIR))/objects; \
+	  mkdir -p $(PNR_RESULTS); \
+	  cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v; \
+	  cp syn/kap_bbp.sdc $(PNR_RESULTS)/1_2_yosys.sdc; \
+	  cp syn/config.mk $(PNR_RESULTS)/config.mk; \
+	fi
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  WORK_HOME=$(abspath $(PNR_DIR)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	  SYNTH_NETLIST_FILES=$(PNR_RESULTS)/1_2_yosys.v \
+	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
+	  $(PNR_TARGET) > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
+	$(PYTHON) syn/layout_report.py $(abspath $(PNR_DIR)) | tee $(PNR_DIR)/report.txt
+endef
+
+# Equivalence: every unit, then the full block, synthesized again with its inner stages
+# and proved against a reference of its RTL, one eqcheck job each. Macros are compared
+# at their pins. A run passes on exit 0 only.
+EQ_DIR          ?= $(BUILD)/eqcheck
+EQ_BUDGET       ?= 1800
+EQ_BLOCK_BUDGET ?= 2400
+EQ_THREADS      ?= 2
+EQ_BLOCK        ?= 1
+
+unit_lists = rtl/common/kap_common_macros.f $(UNIT_LISTS_$(call unit_folder,$(1))) \
+	  rtl/$(call unit_folder,$(1))/kap_$(call unit_folder,$(1)).f
+eq_unit = $(PYTHON) tools/eqcheck_unit.py --work $(EQ_DIR)/$(call unit_top,$(1)) \
+	  --top $(call unit_top,$(1)) --sdc syn/kap_unit.sdc --lists '$(strip $(call unit_lists,$(1)))' \
+	  --budget $(EQ_BUDGET) --threads $(EQ_THREADS) || status=1;
+eq_block = $(PYTHON) tools/eqcheck_unit.py --work $(EQ_DIR)/kap_bbp --top kap_bbp \
+	  --sdc syn/kap_bbp.sdc --lists '$(SYNTH_LISTS)' --keep '$(SYNTH_KEEP)' \
+	  --budget $(EQ_BLOCK_BUDGET) --threads $(EQ_THREADS) || status=1;
+
+define eqcheck_recipe
+	mkdir -p $(EQ_DIR)
+	status=0; \
+	  $(foreach unit,$(SYNTH_UNITS),$(call eq_unit,$(unit))) \
+	  $(if $(filter 1,$(EQ_BLOCK)),$(eq_block)) \
+	  cat $(foreach unit,$(SYNTH_UNITS),$(EQ_DIR)/$(call unit_top,$(unit))/result.txt) \
+	    $(if $(filter 1,$(EQ_BLOCK)),$(EQ_DIR)/kap_bbp/result.txt) > $(EQ_DIR)/report.txt; \
+	  exit $$status
+endef
+
+# Gate-level simulation with the platform's cell models, timing checks off. The
+# top-level test runs on a netlist of GATE_CHANNELS channels, the size of its RTL
+# run; the reset check runs on the full netlist of make synth. The netlist has no
+# parameters, so a copy of the testbench top drops the override on the instance;
+# the netlist and the testbench get the same channel count from GATE_CHANNELS.
+GATE_DIR      ?= $(BUILD)/gate_sim
+GATE_CHANNELS ?= 4
+GATE_TEST     ?= one_channel
+GATE_SEED     ?= ash
+GATE_TIMEOUT  ?= 3600
+GATE_CELLS     = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)) \
+	  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_SIM      ?= $(SIM_COMPILE) -nospecify
+
+define gate_sim_recipe
+	mkdir -p $(GATE_DIR)
+	@test -s $(SYNTH_DIR)/kap_bbp.v || { echo "gate-sim: $(SYNTH_DIR)/kap_bbp.v is missing, run make synth first"; exit 1; }
+	status=0; $(call synth_one,kap_bbp_ch$(GATE_CHANNELS),kap_bbp,syn/kap_bbp.sdc,$(SYNTH_LISTS),CHANNELS=$(GATE_CHANNELS),$(SYNTH_KEEP)); \
+	  cat $(SYNTH_DIR)/kap_bbp_ch$(GATE_CHANNELS).summary; exit $$status
+	printf '%s\n' $(GATE_CELLS) -f rtl/common/sim/kap_macros_sim.f > $(GATE_DIR)/cells.f
+	sed -e '/^  kap_bbp #($$/,/^  ) dut ($$/c\  kap_bbp dut (' dv/tb/tb_top.sv > $(GATE_DIR)/tb_top.sv
+	grep -q '^  kap_bbp dut ($$' $(GATE_DIR)/tb_top.sv
+	{ cat $(GATE_DIR)/cells.f; echo $(SYNTH_DIR)/kap_bbp_ch$(GATE_CHANNELS).v; \
+	  grep -v -e '^-f rtl/' -e '^dv/checkers/' dv/tb/tb_top.f | \
+	  sed 's#^dv/tb/tb_top.sv$$#$(GATE_DIR)/tb_top.sv#'; } > $(GATE_DIR)/tb_top_gate.f
+	echo "$(GATE_TEST) $(GATE_DIR)/tb_top_gate.f tb_top default $(GATE_SEED) -GCHANNELS=$(GATE_CHANNELS) timeout=$(GATE_TIMEOUT)" \
+	  > $(GATE_DIR)/gate.list
+	$(PYTHON) dv/run_tests.py --sim "$(GATE_SIM)" --build $(GATE_DIR) --jobs 1 $(GATE_DIR)/gate.list
+	{ cat $(GATE_DIR)/cells.f; echo $(SYNTH_DIR)/kap_bbp.v; echo syn/gate_reset_tb.sv; } > $(GATE_DIR)/reset.f
+	$(GATE_SIM) -f $(GATE_DIR)/reset.f --top gate_reset_tb --seed 1 > $(GATE_DIR)/reset.log 2>&1 || \
+	  { tail -20 $(GATE_DIR)/reset.log; exit 1; }
+	grep 'gate reset check' $(GATE_DIR)/reset.log
+endef

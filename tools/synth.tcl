@@ -1,10 +1,10 @@
 # Synthesis for ASAP7, RVT cells at the slow corner, RAMs on the platform macros
 
-if {[llength $argv] != 8} {
-  error "usage: synth.tcl OUT_DIR RUN TOP SDC FILE_LISTS PARAMETERS KEEP EFFORT\
+if {[llength $argv] < 8 || [llength $argv] > 9} {
+  error "usage: synth.tcl OUT_DIR RUN TOP SDC FILE_LISTS PARAMETERS KEEP EFFORT \[STAGES_DIR\]\
     (FILE_LISTS, PARAMETERS as NAME=VALUE and the kept modules are lists)"
 }
-lassign $argv out_dir run top sdc file_lists parameters keep effort
+lassign $argv out_dir run top sdc file_lists parameters keep effort stages_dir
 
 if {![info exists env(FLOW_HOME)] || $env(FLOW_HOME) eq ""} {
   error "FLOW_HOME is not set: the ASAP7 platform is found through it"
@@ -124,7 +124,13 @@ if {[llength [all_clocks]] == 0} {
   error "$sdc creates no clock"
 }
 
-synthesize -effort $effort
+# The inner stages guide the equivalence check and leave the netlist as it is
+if {$stages_dir ne ""} {
+  file delete -force $stages_dir
+  synthesize -effort $effort -stages $stages_dir
+} else {
+  synthesize -effort $effort
+}
 
 file mkdir $out_dir
 set base [file join $out_dir $run]
@@ -200,8 +206,8 @@ foreach row [parse_ends $base.ends] {
   }
 }
 
-# Worst path per clock. No path is timed between the clocks, so the clock
-# that launches a path also captures it.
+# Worst path per launching clock. A path that ends on the other clock is a FIFO
+# crossing, timed against its maximum delay rather than a clock edge.
 set clock_rows {}
 foreach clock [all_clocks] {
   set clock_name [get_full_name $clock]
