@@ -11,20 +11,23 @@ module kap_acqfe_capture_chk (
     input logic load
 );
 
-  // A reset from a synchronizer flop can start low in a simulation from a
-  // random state, so checks start after the first edge
-  logic started = 1'b0;
+  // Checks start once the reset has been seen asserted, because a reset from a
+  // synchronizer can start high in a run from a random state. The flag reaches
+  // the checks through a flop, so that no check runs at the edge that takes the
+  // reset, where Verilator reads the disable condition after the edge.
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
   logic settled = 1'b0;
   logic check_n;
   int unsigned waiting;
 
   // Flops take the reset at the first edge, so the reset value is seen from
   // the second
-  always @(posedge clk_core) begin
-    started <= 1'b1;
-    settled <= started;
-  end
-  assign check_n = rst_core_n && started;
+  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
+  always @(posedge clk_core) checking <= reset_seen;
+
+  always @(posedge clk_core) settled <= reset_seen;
+  assign check_n = rst_core_n && checking;
 
   always_ff @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) waiting <= 0;
@@ -72,11 +75,15 @@ module kap_acqfe_ring_chk (
 
   localparam logic [29:0] POWER_MAX = 30'd671088640;
 
-  logic started = 1'b0;
+  // Checks wait for the reset
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
   logic check_n;
 
-  always @(posedge clk_core) started <= 1'b1;
-  assign check_n = rst_core_n && started;
+  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
+
+  always @(posedge clk_core) checking <= reset_seen;
+  assign check_n = rst_core_n && checking;
 
   a_no_write_frozen :
   assert property (@(posedge clk_core) disable iff (!check_n) frozen |-> !ring_wr_en)
@@ -91,10 +98,15 @@ module kap_acqfe_ring_chk (
   assert property (@(posedge clk_core) disable iff (!check_n) !(acq_rd_c_gnt && acq_rd_f_gnt))
   else $error("ring: two reads granted in one cycle");
 
+  // Each grant is its own property, because Verilator drops the disable
+  // condition of a conjunction of implications
   a_grant_requested :
-  assert property (@(posedge clk_core) disable iff (!check_n)
-      (acq_rd_c_gnt |-> acq_rd_c_req) and (acq_rd_f_gnt |-> acq_rd_f_req))
+  assert property (@(posedge clk_core) disable iff (!check_n) acq_rd_c_gnt |-> acq_rd_c_req)
   else $error("ring: grant without a request");
+
+  a_fine_grant_requested :
+  assert property (@(posedge clk_core) disable iff (!check_n) acq_rd_f_gnt |-> acq_rd_f_req)
+  else $error("ring: fine read granted without a request");
 
   a_freeze_held :
   assert property (@(posedge clk_core) disable iff (!check_n) $rose(frozen) |-> $past(acq_hold))
@@ -139,11 +151,15 @@ module kap_acqfe_reader_chk (
 
   `include "kap_acq.vh"
 
-  logic started = 1'b0;
+  // Checks wait for the reset
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
   logic check_n;
 
-  always @(posedge clk_core) started <= 1'b1;
-  assign check_n = rst_core_n && started;
+  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
+
+  always @(posedge clk_core) checking <= reset_seen;
+  assign check_n = rst_core_n && checking;
 
   a_go_when_ready :
   assert property (@(posedge clk_core) disable iff (!check_n) acq_go |-> acq_ready)
@@ -191,14 +207,18 @@ module kap_acq_ctrl_chk (
 
   localparam int ABORT_LIMIT = 10000;
 
-  logic started = 1'b0;
+  // Checks wait for the reset
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
   logic check_n;
   int unsigned abort_age;
   logic abort_pending;
   int unsigned in_frame_left;
 
-  always @(posedge clk_core) started <= 1'b1;
-  assign check_n = rst_core_n && started;
+  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
+
+  always @(posedge clk_core) checking <= reset_seen;
+  assign check_n = rst_core_n && checking;
 
   // Cycles since an abort of a running request
   always_ff @(posedge clk_core or negedge rst_core_n) begin
@@ -288,11 +308,15 @@ module kap_acq_ncoh_chk (
     input logic acq_pub_rd_en
 );
 
-  logic started = 1'b0;
+  // Checks wait for the reset
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
   logic check_n;
 
-  always @(posedge clk_core) started <= 1'b1;
-  assign check_n = rst_core_n && started;
+  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
+
+  always @(posedge clk_core) checking <= reset_seen;
+  assign check_n = rst_core_n && checking;
 
   // A bin's last frame is being tracked from its first sample to its peak
   logic tracking;
@@ -339,11 +363,15 @@ module kap_acq_result_chk (
     input logic acq_fine_busy
 );
 
-  logic started = 1'b0;
+  // Checks wait for the reset
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
   logic check_n;
 
-  always @(posedge clk_core) started <= 1'b1;
-  assign check_n = rst_core_n && started;
+  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
+
+  always @(posedge clk_core) checking <= reset_seen;
+  assign check_n = rst_core_n && checking;
 
   a_hold_free :
   assert property (@(posedge clk_core) disable iff (!check_n)
@@ -372,11 +400,15 @@ module kap_acq_fine_chk (
     input logic acq_frame_ready
 );
 
-  logic started = 1'b0;
+  // Checks wait for the reset
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
   logic check_n;
 
-  always @(posedge clk_core) started <= 1'b1;
-  assign check_n = rst_core_n && started;
+  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
+
+  always @(posedge clk_core) checking <= reset_seen;
+  assign check_n = rst_core_n && checking;
 
   a_grant_requested :
   assert property (@(posedge clk_core) disable iff (!check_n) acq_rd_gnt |-> acq_rd_req)
@@ -405,12 +437,16 @@ module kap_acq_regs_chk (
     input logic req_empty
 );
 
-  logic started = 1'b0;
+  // Checks wait for the reset
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
   logic check_n;
   logic outstanding;
 
-  always @(posedge clk_core) started <= 1'b1;
-  assign check_n = rst_core_n && started;
+  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
+
+  always @(posedge clk_core) checking <= reset_seen;
+  assign check_n = rst_core_n && checking;
 
   always_ff @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) outstanding <= 1'b0;

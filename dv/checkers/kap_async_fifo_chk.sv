@@ -33,19 +33,25 @@ module kap_async_fifo_chk #(
     return bin;
   endfunction
 
-  // A reset that comes from a synchronizer flop can start low in a
-  // simulation from a random state, so no reset edge reaches the flops
-  // behind it before the first clock edge. Checks start after that edge.
-  logic wr_started = 1'b0;
-  logic rd_started = 1'b0;
+  // Checks start once the reset has been seen asserted, because a reset from a
+  // synchronizer can start high in a run from a random state. The flag reaches
+  // the checks through a flop, so that no check runs at the edge that takes the
+  // reset, where Verilator reads the disable condition after the edge.
+  logic wr_reset_seen = 1'b0;
+  logic wr_checking = 1'b0;
+  logic rd_reset_seen = 1'b0;
+  logic rd_checking = 1'b0;
   logic wr_check_n;
   logic rd_check_n;
 
-  always @(posedge wr_clk) wr_started <= 1'b1;
-  always @(posedge rd_clk) rd_started <= 1'b1;
+  always @(posedge wr_clk or negedge wr_side_rst_n) if (!wr_side_rst_n) wr_reset_seen <= 1'b1;
 
-  assign wr_check_n = wr_side_rst_n && wr_started;
-  assign rd_check_n = rd_rst_n && rd_started;
+  always @(posedge wr_clk) wr_checking <= wr_reset_seen;
+  always @(posedge rd_clk or negedge rd_rst_n) if (!rd_rst_n) rd_reset_seen <= 1'b1;
+  always @(posedge rd_clk) rd_checking <= rd_reset_seen;
+
+  assign wr_check_n = wr_side_rst_n && wr_checking;
+  assign rd_check_n = rd_rst_n && rd_checking;
 
   // Handshake
   a_no_write_when_full :
@@ -57,11 +63,11 @@ module kap_async_fifo_chk #(
   else $error("kap_async_fifo: read while empty");
 
   a_full_in_reset :
-  assert property (@(posedge wr_clk) wr_started && !wr_side_rst_n |-> wr_full)
+  assert property (@(posedge wr_clk) wr_reset_seen && !wr_side_rst_n |-> wr_full)
   else $error("kap_async_fifo: write side open during reset");
 
   a_empty_in_reset :
-  assert property (@(posedge rd_clk) rd_started && !rd_rst_n |-> rd_empty)
+  assert property (@(posedge rd_clk) rd_reset_seen && !rd_rst_n |-> rd_empty)
   else $error("kap_async_fifo: read side open during reset");
 
   // Only Gray codes cross: one bit per clock at most

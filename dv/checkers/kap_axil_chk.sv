@@ -72,6 +72,18 @@ module kap_axil_chk (
   logic [HOST_DATA_W-1:0] rdata_q;
   logic [HOST_RESP_W-1:0] rresp_q;
 
+  // Checks start once the reset has been seen asserted, because a reset from a
+  // synchronizer can start high in a run from a random state. The flag reaches
+  // the checks through a flop, so that no check runs at the edge that takes the
+  // reset, where Verilator reads the disable condition after the edge.
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
+  wire check_n = rst_n && checking;
+
+  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
+
+  always @(posedge clk) checking <= reset_seen;
+
   assign aw_fire = s_axil_awvalid && s_axil_awready;
   assign w_fire  = s_axil_wvalid && s_axil_wready;
   assign b_fire  = s_axil_bvalid && s_axil_bready;
@@ -122,66 +134,71 @@ module kap_axil_chk (
   // From the second edge of a reset: a flop whose reset is already low at time zero
   // clears only at an edge in simulation
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !(s_axil_awready || s_axil_wready || s_axil_arready ||
+  assert property (@(posedge clk) reset_seen && !rst_n ##1 !rst_n |-> !(s_axil_awready || s_axil_wready || s_axil_arready ||
                                                s_axil_bvalid || s_axil_rvalid))
   else $error("AXI ready or valid high in reset");
 
   a_known :
-  assert property (@(posedge clk) rst_n |-> !$isunknown(
+  assert property (@(posedge clk) reset_seen && rst_n |-> !$isunknown(
       {s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid}
   ))
   else $error("AXI ready or valid unknown");
 
   a_b_known :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> !$isunknown(s_axil_bresp))
+  assert property (@(posedge clk) disable iff (!check_n) s_axil_bvalid |-> !$isunknown(s_axil_bresp))
   else $error("B response unknown");
 
   a_r_known :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!check_n) s_axil_rvalid |-> !$isunknown(
       {s_axil_rdata, s_axil_rresp}
   ))
   else $error("R response unknown");
 
   // Slave side: a response stays until taken
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_n)
       b_wait_q |-> s_axil_bvalid && (s_axil_bresp == bresp_q))
   else $error("B response dropped or changed before bready");
 
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_n)
       r_wait_q |-> s_axil_rvalid && (s_axil_rdata == rdata_q) && (s_axil_rresp == rresp_q))
   else $error("R response dropped or changed before rready");
 
   // Slave side: no response without a request
   a_b_requested :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_n)
       s_axil_bvalid |-> (aw_open > 0) && (w_open > 0))
   else $error("B response without an accepted write");
 
   a_r_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> ar_open > 0)
+  assert property (@(posedge clk) disable iff (!check_n) s_axil_rvalid |-> ar_open > 0)
   else $error("R response without an accepted read");
 
   // Slave side: one write outstanding
+  // Separate properties, because Verilator drops the disable condition of a
+  // conjunction of implications
   a_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (aw_fire |-> aw_open - int'(b_fire) == 0) and (w_fire |-> w_open - int'(b_fire) == 0))
+  assert property (@(posedge clk) disable iff (!check_n) aw_fire |-> aw_open - int'(b_fire) == 0)
   else $error("second write accepted before the first B response was taken");
+
+  a_one_write_data :
+  assert property (@(posedge clk) disable iff (!check_n) w_fire |-> w_open - int'(b_fire) == 0)
+  else $error("second write data accepted before the first B response was taken");
 
   // Master side: a request stays until taken
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_n)
       aw_wait_q |-> s_axil_awvalid && (s_axil_awaddr == awaddr_q))
   else $error("master dropped or changed AW before awready");
 
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_n)
       w_wait_q |-> s_axil_wvalid && (s_axil_wdata == wdata_q) && (s_axil_wstrb == wstrb_q))
   else $error("master dropped or changed W before wready");
 
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_n)
       ar_wait_q |-> s_axil_arvalid && (s_axil_araddr == araddr_q))
   else $error("master dropped or changed AR before arready");
 
@@ -220,6 +237,15 @@ module kap_host_regs_chk (
   logic dump_full_q;
   logic meas_full_q;
 
+  // Checks wait for the reset
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
+  wire check_n = rst_n && checking;
+
+  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
+
+  always @(posedge clk) checking <= reset_seen;
+
   // Outstanding commit. The answer may come in the cycle of the request.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -238,31 +264,35 @@ module kap_host_regs_chk (
   // From the second edge of a reset: a flop whose reset is already low at time zero
   // clears only at an edge in simulation
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !(host_commit_valid || irq))
+  assert property (@(posedge clk) reset_seen && !rst_n ##1 !rst_n |-> !(host_commit_valid || irq))
   else $error("commit or irq high in reset");
 
   a_one_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) host_commit_valid |-> !commit_open)
+  assert property (@(posedge clk) disable iff (!check_n) host_commit_valid |-> !commit_open)
   else $error("commit issued while another is outstanding");
 
   a_commit_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_n)
       loop_commit_done |-> commit_open || host_commit_valid)
   else $error("commit done without a commit");
 
   // An event always leaves its bit set, also against a W1C in the same cycle
   a_event_wins :
-  assert property (@(posedge clk) disable iff (!rst_n) (events_q & ~irq_status_q) == '0)
+  assert property (@(posedge clk) disable iff (!check_n) (events_q & ~irq_status_q) == '0)
   else $error("interrupt event lost");
 
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q))
+  assert property (@(posedge clk) disable iff (!check_n) irq == |(irq_status_q & irq_enable_q))
   else $error("irq does not follow status and enable");
 
+  // One property per counter, for the same reason as a_one_write
   a_counters_saturate :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (dump_full_q |-> &dump_drops_q) and (meas_full_q |-> &meas_drops_q))
+  assert property (@(posedge clk) disable iff (!check_n) dump_full_q |-> &dump_drops_q)
   else $error("drop counter wrapped");
+
+  a_meas_counter_saturates :
+  assert property (@(posedge clk) disable iff (!check_n) meas_full_q |-> &meas_drops_q)
+  else $error("measurement drop counter wrapped");
 
 endmodule
 
@@ -281,6 +311,15 @@ module kap_host_acq_chk (
 
   logic acq_open;
 
+  // Checks wait for the reset
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
+  wire check_n = rst_n && checking;
+
+  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
+
+  always @(posedge clk) checking <= reset_seen;
+
   // Outstanding access. The ack may come in the cycle of the request.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -293,15 +332,15 @@ module kap_host_acq_chk (
   // From the second edge of a reset: a flop whose reset is already low at time zero
   // clears only at an edge in simulation
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !host_acq_req)
+  assert property (@(posedge clk) reset_seen && !rst_n ##1 !rst_n |-> !host_acq_req)
   else $error("acquisition request high in reset");
 
   a_one_acq :
-  assert property (@(posedge clk) disable iff (!rst_n) host_acq_req |-> !acq_open)
+  assert property (@(posedge clk) disable iff (!check_n) host_acq_req |-> !acq_open)
   else $error("acquisition access issued while another is outstanding");
 
   a_acq_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) acqseq_reg_ack |-> acq_open || host_acq_req)
+  assert property (@(posedge clk) disable iff (!check_n) acqseq_reg_ack |-> acq_open || host_acq_req)
   else $error("acquisition ack without an access");
 
 endmodule

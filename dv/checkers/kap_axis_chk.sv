@@ -30,6 +30,18 @@ module kap_axis_chk #(
   logic [HOST_MEAS_BEAT_W-1:0] tdata_q;
   logic tlast_q;
 
+  // Checks start once the reset has been seen asserted, because a reset from a
+  // synchronizer can start high in a run from a random state. The flag reaches
+  // the checks through a flop, so that no check runs at the edge that takes the
+  // reset, where Verilator reads the disable condition after the edge.
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
+  wire check_n = rst_n && checking;
+
+  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
+
+  always @(posedge clk) checking <= reset_seen;
+
   assign fire = tvalid && tready;
 
   // Beat offered and not taken, with its payload
@@ -58,24 +70,24 @@ module kap_axis_chk #(
   // From the second edge of a reset: a flop whose reset is already low at time zero
   // clears only at an edge in simulation
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !tvalid)
+  assert property (@(posedge clk) reset_seen && !rst_n ##1 !rst_n |-> !tvalid)
   else $error("tvalid high in reset");
 
   a_known :
-  assert property (@(posedge clk) rst_n |-> !$isunknown(tvalid))
+  assert property (@(posedge clk) reset_seen && rst_n |-> !$isunknown(tvalid))
   else $error("tvalid unknown");
 
   a_payload_known :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid |-> !$isunknown({tdata, tlast}))
+  assert property (@(posedge clk) disable iff (!check_n) tvalid |-> !$isunknown({tdata, tlast}))
   else $error("stream payload unknown");
 
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_n)
       wait_q |-> tvalid && (tdata == tdata_q) && (tlast == tlast_q))
   else $error("stream beat dropped or changed before tready");
 
   a_record_length :
-  assert property (@(posedge clk) disable iff (!rst_n) fire |-> (tlast == (beat == BEATS - 1)))
+  assert property (@(posedge clk) disable iff (!check_n) fire |-> (tlast == (beat == BEATS - 1)))
   else $error("stream record is not %0d beats long", BEATS);
 
 endmodule
@@ -115,6 +127,15 @@ module kap_meas_fifo_chk (
   int   held;
   logic taken;
 
+  // Checks wait for the reset
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
+  wire check_n = rst_n && checking;
+
+  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
+
+  always @(posedge clk) checking <= reset_seen;
+
   // Input beat within the record, whether the record is taken, and the beats
   // held, counted apart from the FIFO's own level
   always_ff @(posedge clk or negedge rst_n) begin
@@ -134,39 +155,44 @@ module kap_meas_fifo_chk (
   end
 
   a_input_record_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_n)
       loop_rec_valid |-> (loop_rec_last == (beat == REC_BEATS - 1)))
   else $error("record from the loop processor is not %0d beats long", REC_BEATS);
 
   a_first_tracks_input :
-  assert property (@(posedge clk) disable iff (!rst_n) loop_rec_valid |-> (rec_first_q == (beat == 0)))
+  assert property (@(posedge clk) disable iff (!check_n) loop_rec_valid |-> (rec_first_q == (beat == 0)))
   else $error("FIFO lost the record framing");
 
   a_whole_record :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_n)
       loop_rec_valid && !rec_first_q |-> (push == taken))
   else $error("record partly written");
 
   a_drop_at_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!check_n)
       meas_drop |-> loop_rec_valid && rec_first_q && !push)
   else $error("drop reported outside the first beat of a record");
 
+  // Separate properties, because Verilator drops the disable condition of a
+  // conjunction with an implication
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (level_q <= HOST_MEAS_DEPTH) and (push && !pop |-> level_q < HOST_MEAS_DEPTH))
+  assert property (@(posedge clk) disable iff (!check_n) push && !pop |-> level_q < HOST_MEAS_DEPTH)
   else $error("measurement FIFO overflow");
 
+  a_level_in_depth :
+  assert property (@(posedge clk) disable iff (!check_n) level_q <= HOST_MEAS_DEPTH)
+  else $error("measurement FIFO level past its depth");
+
   a_level_counts_beats :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(level_q) == held)
+  assert property (@(posedge clk) disable iff (!check_n) int'(level_q) == held)
   else $error("MEAS_LEVEL %0d, beats held %0d", level_q, held);
 
   a_stored_within_level :
-  assert property (@(posedge clk) disable iff (!rst_n) stored_q <= level_q)
+  assert property (@(posedge clk) disable iff (!check_n) stored_q <= level_q)
   else $error("RAM count above the level");
 
   a_no_empty_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid_q |-> level_q != '0)
+  assert property (@(posedge clk) disable iff (!check_n) out_valid_q |-> level_q != '0)
   else $error("stream valid with the FIFO empty");
 
 endmodule

@@ -27,6 +27,18 @@ module kap_cgen_seek_chk (
   int unsigned elapsed;
   logic accept;
 
+  // Checks start once the reset has been seen asserted, because a reset from a
+  // synchronizer can start high in a run from a random state. The flag reaches
+  // the checks through a flop, so that no check runs at the edge that takes the
+  // reset, where Verilator reads the disable condition after the edge.
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
+  wire check_n = rst_core_n && checking;
+
+  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
+
+  always @(posedge clk_core) checking <= reset_seen;
+
   assign accept = cgen_seek_start && !cgen_seek_busy;
 
   // Cycles since the accepted start
@@ -41,37 +53,37 @@ module kap_cgen_seek_chk (
   end
 
   a_known :
-  assert property (@(posedge clk_core) rst_core_n |-> !$isunknown({cgen_seek_busy, cgen_seek_done}))
+  assert property (@(posedge clk_core) reset_seen && rst_core_n |-> !$isunknown({cgen_seek_busy, cgen_seek_done}))
   else $error("seek busy or done unknown");
 
   a_busy_after_start :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) accept |=> cgen_seek_busy)
+  assert property (@(posedge clk_core) disable iff (!check_n) accept |=> cgen_seek_busy)
   else $error("seek start not accepted");
 
   a_done_pulse :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) cgen_seek_done |=> !cgen_seek_done)
+  assert property (@(posedge clk_core) disable iff (!check_n) cgen_seek_done |=> !cgen_seek_done)
   else $error("seek done longer than one cycle");
 
   a_done_after_busy :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       cgen_seek_done |-> !cgen_seek_busy && $past(
       cgen_seek_busy
   ))
   else $error("seek done without a request");
 
   a_busy_ends_in_done :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) $past(
+  assert property (@(posedge clk_core) disable iff (!check_n) $past(
       cgen_seek_busy
   ) && !cgen_seek_busy |-> cgen_seek_done)
   else $error("seek busy fell without done");
 
   a_latency :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       cgen_seek_busy |-> elapsed < KAP_CGEN_SEEK_LATENCY_MAX)
   else $error("seek ran past %0d cycles", KAP_CGEN_SEEK_LATENCY_MAX);
 
   a_result_held :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       !cgen_seek_busy && !cgen_seek_start |=>
       $stable(
       {cgen_seek_g1_state, cgen_seek_g2_state, cgen_seek_win, cgen_seek_nwin}
@@ -79,10 +91,10 @@ module kap_cgen_seek_chk (
   else $error("seek result changed while idle");
 
   c_back_to_back :
-  cover property (@(posedge clk_core) disable iff (!rst_core_n) cgen_seek_done && cgen_seek_start);
+  cover property (@(posedge clk_core) disable iff (!check_n) cgen_seek_done && cgen_seek_start);
 
   c_start_while_busy :
-  cover property (@(posedge clk_core) disable iff (!rst_core_n) cgen_seek_busy && cgen_seek_start);
+  cover property (@(posedge clk_core) disable iff (!check_n) cgen_seek_busy && cgen_seek_start);
 
 endmodule
 
@@ -112,6 +124,15 @@ module kap_cgen_rep_chk (
   logic running;
   int unsigned waiting;
 
+  // Checks wait for the reset
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
+  wire check_n = rst_core_n && checking;
+
+  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
+
+  always @(posedge clk_core) checking <= reset_seen;
+
   // Started and not stopped since
   always_ff @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -129,17 +150,17 @@ module kap_cgen_rep_chk (
   end
 
   a_known :
-  assert property (@(posedge clk_core) rst_core_n |-> !$isunknown(cgen_rep_valid))
+  assert property (@(posedge clk_core) reset_seen && rst_core_n |-> !$isunknown(cgen_rep_valid))
   else $error("replica valid unknown");
 
   a_chip_known :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) cgen_rep_valid |-> !$isunknown(
+  assert property (@(posedge clk_core) disable iff (!check_n) cgen_rep_valid |-> !$isunknown(
       cgen_rep_chip
   ))
   else $error("replica chip unknown while valid");
 
   a_hold :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       cgen_rep_valid && !cgen_rep_ready && !cgen_rep_start && !cgen_rep_stop |=>
       cgen_rep_valid && $stable(
       cgen_rep_chip
@@ -147,24 +168,24 @@ module kap_cgen_rep_chk (
   else $error("replica sample withdrawn or changed before transfer");
 
   a_stop :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       cgen_rep_stop || cgen_rep_start |=> !cgen_rep_valid)
   else $error("replica valid after stop or restart");
 
   a_valid_needs_start :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) cgen_rep_valid |-> running)
+  assert property (@(posedge clk_core) disable iff (!check_n) cgen_rep_valid |-> running)
   else $error("replica valid without a start");
 
   a_first_sample :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       running && !cgen_rep_valid |-> waiting <= FirstSampleMax)
   else $error("replica first sample later than %0d cycles", FirstSampleMax);
 
   c_stall :
-  cover property (@(posedge clk_core) disable iff (!rst_core_n)
+  cover property (@(posedge clk_core) disable iff (!check_n)
       cgen_rep_valid && !cgen_rep_ready ##1 cgen_rep_valid && cgen_rep_ready);
 
   c_restart_running :
-  cover property (@(posedge clk_core) disable iff (!rst_core_n) cgen_rep_valid && cgen_rep_start);
+  cover property (@(posedge clk_core) disable iff (!check_n) cgen_rep_valid && cgen_rep_start);
 
 endmodule

@@ -71,6 +71,18 @@ module kap_corr_chk #(
 
   initial loop_late_allowed = $test$plusargs("KAP_CORR_LOOP_LATE_OK");
 
+  // Checks start once the reset has been seen asserted, because a reset from a
+  // synchronizer can start high in a run from a random state. The flag reaches
+  // the checks through a flop, so that no check runs at the edge that takes the
+  // reset, where Verilator reads the disable condition after the edge.
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
+  wire check_n = rst_core_n && checking;
+
+  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
+
+  always @(posedge clk_core) checking <= reset_seen;
+
   // Slots issued in the current pass
   always_ff @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -117,37 +129,37 @@ module kap_corr_chk #(
 
   // Pass
   a_budget_static :
-  assert property (@(posedge clk_core) PassLen <= PassBudget)
+  assert property (@(posedge clk_core) reset_seen |-> PassLen <= PassBudget)
   else $error("kap_corr: pass of %0d slots over its budget of %0d", PassLen, PassBudget);
 
   a_pass_length :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       busy |-> issued < PassLen && (last_issue == (issued == PassLen - 1)))
   else $error("kap_corr: pass ran past %0d slots", PassLen);
 
   a_ready_in_budget :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) accept |-> ##PassLen last_issue)
+  assert property (@(posedge clk_core) disable iff (!check_n) accept |-> ##PassLen last_issue)
   else $error("kap_corr: pass did not end %0d cycles after its block", PassLen);
 
   a_ready_flop :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       corr_blk_ready == (!busy || last_issue))
   else $error("kap_corr: block ready out of step with the pass");
 
   a_slot_channel :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       valid_s0 |-> ch_s0 < CHANNELS && ch_s0 == issued)
   else $error("kap_corr: slot %0d issues channel %0d", issued, ch_s0);
 
   // Hazards
   a_read_after_write_back :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) valid_s0 |-> !in_pipeline(
+  assert property (@(posedge clk_core) disable iff (!check_n) valid_s0 |-> !in_pipeline(
       ch_s0, valid_pipe, ch_pipe
   ))
   else $error("kap_corr: channel %0d read before its write-back", ch_s0);
 
   a_word_read_ahead :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) ##1 valid_s0 == $past(
+  assert property (@(posedge clk_core) disable iff (!check_n) ##1 valid_s0 == $past(
       word_rd_en
   ) && (!valid_s0 || ch_s0 == $past(
       word_rd_ch
@@ -155,52 +167,52 @@ module kap_corr_chk #(
   else $error("kap_corr: word read a cycle ahead does not match slot %0d", $sampled(ch_s0));
 
   a_word_read_after_write_back :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) word_rd_en |-> !word_pending(
+  assert property (@(posedge clk_core) disable iff (!check_n) word_rd_en |-> !word_pending(
       word_rd_ch, valid_pipe, ch_pipe
   ))
   else $error("kap_corr: word of channel %0d read before its write-back", $sampled(word_rd_ch));
 
   a_update_not_in_flight :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) loop_upd_wr |-> !in_flight(
+  assert property (@(posedge clk_core) disable iff (!check_n) loop_upd_wr |-> !in_flight(
       loop_upd_ch, corr_inflight_valid, corr_inflight_ch
   ))
   else $error("kap_corr: loop update written to in-flight channel %0d", loop_upd_ch);
 
   a_update_limits :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       loop_upd_wr |-> loop_upd_data[LU_CODE_INC_LSB+:32] < KAP_CODE_INC_LIMIT)
   else $error("kap_corr: loop update with a code increment of two chips a block or more");
 
   a_inflight_prefix :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       corr_inflight_valid[KAP_INFLIGHT-1:CORR_INFLIGHT_STAGES] == '0)
   else $error("kap_corr: in-flight entry past stage %0d", CORR_INFLIGHT_STAGES - 1);
 
   // Landings and events
   a_land_in_flight :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) corr_land_valid |-> in_flight(
+  assert property (@(posedge clk_core) disable iff (!check_n) corr_land_valid |-> in_flight(
       corr_land_ch, corr_inflight_valid, corr_inflight_ch
   ))
   else $error("kap_corr: landing on channel %0d outside its slot", corr_land_ch);
 
   a_start_late_is_landing :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       corr_evt_start_late == (corr_land_valid && corr_land_late))
   else $error("kap_corr: START_LATE without a late landing");
 
   a_loop_late_silent :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       !loop_late_allowed |-> !corr_evt_loop_late)
   else $error("kap_corr: LOOP_LATE raised");
 
   a_dump_or_drop :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       !(corr_dump_valid && corr_evt_dump_drop) && (!corr_evt_dump_drop || loop_dq_full) &&
       (!corr_dump_valid || !loop_dq_full))
   else $error("kap_corr: dump pushed and dropped together, or against the queue state");
 
   a_known :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) !$isunknown(
+  assert property (@(posedge clk_core) disable iff (!check_n) !$isunknown(
       {
         corr_land_valid,
         corr_dump_valid,
@@ -214,10 +226,10 @@ module kap_corr_chk #(
   else $error("kap_corr: control output unknown");
 
   c_back_to_back :
-  cover property (@(posedge clk_core) disable iff (!rst_core_n) last_issue && accept);
+  cover property (@(posedge clk_core) disable iff (!check_n) last_issue && accept);
 
   c_loop_late :
-  cover property (@(posedge clk_core) disable iff (!rst_core_n) corr_evt_loop_late);
+  cover property (@(posedge clk_core) disable iff (!check_n) corr_evt_loop_late);
 
 endmodule
 
@@ -283,14 +295,23 @@ module kap_corr_next_chk #(
     return -1;
   endfunction
 
+  // Checks wait for the reset
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
+  wire check_n = rst_core_n && checking;
+
+  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
+
+  always @(posedge clk_core) checking <= reset_seen;
+
   a_phase_range :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       valid_s4 && (active_s4 || start_s4) |->
       phase_s4[KAP_LANES*CORR_PHASE_W+CORR_PHASE_W-1] == 1'b0)
   else $error("kap_corr: lane phase of channel %0d beyond two chips", ch_s4);
 
   a_one_dump_per_epoch :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       valid_s4 && active_s4 |->
       (close_s4 == (epoch_lane(
       word_s4
@@ -309,12 +330,12 @@ module kap_corr_next_chk #(
     );
 
   a_no_dump_idle :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       valid_s4 && !active_s4 && !start_s4 |-> !close_s4 && mask_open_s4 == '0)
   else $error("kap_corr: idle channel %0d accumulates", ch_s4);
 
   a_start_mask :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       valid_s4 && start_s4 |-> ((mask_close_s4 | mask_open_s4) ==
       (8'hFF << event_lane_s4[2:0])) && ((mask_close_s4 & mask_open_s4) == '0))
   else
@@ -373,14 +394,14 @@ module kap_corr_next_chk #(
   end
 
   c_start_epoch :
-  cover property (@(posedge clk_core) disable iff (!rst_core_n) valid_s4 && close_start_s4);
+  cover property (@(posedge clk_core) disable iff (!check_n) valid_s4 && close_start_s4);
 
   c_epoch_lane0 :
-  cover property (@(posedge clk_core) disable iff (!rst_core_n)
+  cover property (@(posedge clk_core) disable iff (!check_n)
       valid_s4 && close_s4 && close_lane_s4 == 0);
 
   c_epoch_lane7 :
-  cover property (@(posedge clk_core) disable iff (!rst_core_n)
+  cover property (@(posedge clk_core) disable iff (!check_n)
       valid_s4 && close_s4 && close_lane_s4 == 7);
 
 endmodule

@@ -40,6 +40,18 @@ module kap_fft_chk #(
   logic [FFT_IDX_W:0] in_left;
   logic [FFT_IDX_W:0] out_left;
 
+  // Checks start once the reset has been seen asserted, because a reset from a
+  // synchronizer can start high in a run from a random state. The flag reaches
+  // the checks through a flop, so that no check runs at the edge that takes the
+  // reset, where Verilator reads the disable condition after the edge.
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
+  wire check_n = rst_core_n && checking;
+
+  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
+
+  always @(posedge clk_core) checking <= reset_seen;
+
   assign in_start = fft_in_valid && fft_in_first;
   assign in_short = HAS_SHORT && fft_in_short;
 
@@ -58,34 +70,34 @@ module kap_fft_chk #(
 
   // Input frames
   a_in_contiguous :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       in_left != 0 |-> fft_in_valid && !fft_in_first)
   else $error("kap_fft: input frame broken by a gap or a new first sample");
 
   a_in_framed :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       fft_in_valid |-> fft_in_first || in_left != 0)
   else $error("kap_fft: fft_in_valid outside a frame");
 
   // Output frames
   a_out_contiguous :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       out_left != 0 |-> fft_out_valid && !fft_out_first)
   else $error("kap_fft: output frame broken");
 
   a_out_framed :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       fft_out_valid |-> fft_out_first || out_left != 0)
   else $error("kap_fft: fft_out_valid outside a frame");
 
   a_out_first_index :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       fft_out_first |-> fft_out_valid && fft_out_index == '0)
   else $error("kap_fft: first output sample with index %0d", fft_out_index);
 
   // Fixed latency
   a_latency :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       in_start |-> ##FFT_LATENCY fft_out_first)
   else $error("kap_fft: no output frame %0d cycles after an input frame", FFT_LATENCY);
 
@@ -122,13 +134,13 @@ module kap_fft_chk #(
 
   // Descriptors are freed before they are reused
   a_desc_free :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       desc_write |-> !desc_valid[desc_wr_ptr])
   else $error("kap_fft: descriptor %0d overwritten while in use", desc_wr_ptr);
 
   // Sticky saturation flag
   a_sat_sticky :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       fft_sat && !fft_sat_clear |=> fft_sat)
   else $error("kap_fft: saturation flag dropped without a clear");
 

@@ -16,14 +16,19 @@ module kap_fifo_chk #(
     input logic [ ADDR_W:0] level
 );
 
-  // A reset that comes from a synchronizer flop can start low in a
-  // simulation from a random state, so checks start after the first edge
-  logic started = 1'b0;
+  // Checks start once the reset has been seen asserted, because a reset from a
+  // synchronizer can start high in a run from a random state. The flag reaches
+  // the checks through a flop, so that no check runs at the edge that takes the
+  // reset, where Verilator reads the disable condition after the edge.
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
   logic check_n;
 
-  always @(posedge clk) started <= 1'b1;
+  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
 
-  assign check_n = rst_n && started;
+  always @(posedge clk) checking <= reset_seen;
+
+  assign check_n = rst_n && checking;
 
   // Handshake
   a_no_push_when_full :

@@ -65,6 +65,18 @@ module kap_loop_sched_chk #(
     end
   endfunction
 
+  // Checks start once the reset has been seen asserted, because a reset from a
+  // synchronizer can start high in a run from a random state. The flag reaches
+  // the checks through a flop, so that no check runs at the edge that takes the
+  // reset, where Verilator reads the disable condition after the edge.
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
+  wire check_n = rst_core_n && checking;
+
+  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
+
+  always @(posedge clk_core) checking <= reset_seen;
+
   // Commit and seek ages
   always_ff @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -101,55 +113,55 @@ module kap_loop_sched_chk #(
   end
 
   a_known :
-  assert property (@(posedge clk_core) rst_core_n |-> !$isunknown(
+  assert property (@(posedge clk_core) reset_seen && rst_core_n |-> !$isunknown(
       {loop_commit_done, loop_commit_err, loop_seek_start, pending}
   ))
   else $error("commit control output unknown");
 
   a_done_bound :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       waiting && !loop_commit_done |-> since_commit < KAP_LOOP_COMMIT_CYCLES_MAX)
   else $error("commit not done within %0d cycles", KAP_LOOP_COMMIT_CYCLES_MAX);
 
   a_done_pulse :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       loop_commit_done |=> !loop_commit_done)
   else $error("commit done longer than one cycle");
 
   a_err_with_done :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       loop_commit_err |-> loop_commit_done)
   else $error("commit error without done");
 
   a_done_needs_commit :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) loop_commit_done |-> waiting)
+  assert property (@(posedge clk_core) disable iff (!check_n) loop_commit_done |-> waiting)
   else $error("commit done without a commit");
 
   // The host holds one commit at a time and keeps the staging registers
   a_one_commit :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) host_commit_valid |-> !busy)
+  assert property (@(posedge clk_core) disable iff (!check_n) host_commit_valid |-> !busy)
   else $error("commit while the scheduler is busy");
 
   a_stg_stable :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       busy && !loop_commit_done |=> $stable(
       host_stg
   ) || loop_commit_done)
   else $error("staging changed during a commit");
 
   a_seek_budget :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       seeking && !cgen_seek_done |-> since_seek < KAP_LOOP_SEEK_BUDGET)
   else $error("seek ran past its %0d-cycle budget", KAP_LOOP_SEEK_BUDGET);
 
   a_decide_not_in_flight :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) decide |-> !in_flight(
+  assert property (@(posedge clk_core) disable iff (!check_n) decide |-> !in_flight(
       commit_ch, corr_inflight_valid, corr_inflight_ch
   ))
   else $error("commit decided while channel %0d is in flight", commit_ch);
 
   a_shadow_write_sets_pending :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) shadow_wr_en |=> pending[$past(
+  assert property (@(posedge clk_core) disable iff (!check_n) shadow_wr_en |=> pending[$past(
       commit_ch
   )] && (seq[$past(
       commit_ch
@@ -159,21 +171,21 @@ module kap_loop_sched_chk #(
   else $error("shadow write without pending flag and sequence number");
 
   a_shadow_write_in_decision :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) shadow_wr_en |-> decide)
+  assert property (@(posedge clk_core) disable iff (!check_n) shadow_wr_en |-> decide)
   else $error("shadow write outside a decision cycle");
 
   a_land_in_range :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       corr_land_valid |-> ({1'b0, corr_land_ch} < (KAP_CH_W + 1)'(CHANNELS)))
   else $error("landing on channel %0d out of range", corr_land_ch);
 
   c_wait_in_flight :
-  cover property (@(posedge clk_core) disable iff (!rst_core_n) busy && in_flight(
+  cover property (@(posedge clk_core) disable iff (!check_n) busy && in_flight(
       commit_ch, corr_inflight_valid, corr_inflight_ch
   ) ##1 decide);
 
   c_set_and_land :
-  cover property (@(posedge clk_core) disable iff (!rst_core_n) shadow_wr_en && corr_land_valid);
+  cover property (@(posedge clk_core) disable iff (!check_n) shadow_wr_en && corr_land_valid);
 
 endmodule
 
@@ -200,32 +212,41 @@ module kap_loop_dq_chk (
   input logic push;
   input logic [KAP_LOOP_DQ_ADDR_W:0] level;
 
+  // Checks wait for the reset
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
+  wire check_n = rst_core_n && checking;
+
+  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
+
+  always @(posedge clk_core) checking <= reset_seen;
+
   a_known :
-  assert property (@(posedge clk_core) rst_core_n |-> !$isunknown({loop_dq_full, loop_dq_empty}))
+  assert property (@(posedge clk_core) reset_seen && rst_core_n |-> !$isunknown({loop_dq_full, loop_dq_empty}))
   else $error("dump queue flags unknown");
 
   a_level :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) level <= KAP_LOOP_DQ_DEPTH)
+  assert property (@(posedge clk_core) disable iff (!check_n) level <= KAP_LOOP_DQ_DEPTH)
   else $error("dump queue level %0d past its depth", level);
 
   a_no_overflow :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) push |-> !loop_dq_full)
+  assert property (@(posedge clk_core) disable iff (!check_n) push |-> !loop_dq_full)
   else $error("dump queue written while full");
 
   a_full_level :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       loop_dq_full == (level == KAP_LOOP_DQ_DEPTH))
   else $error("dump queue full flag does not match its level");
 
   a_pop_not_empty :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) loop_dq_pop |-> !loop_dq_empty)
+  assert property (@(posedge clk_core) disable iff (!check_n) loop_dq_pop |-> !loop_dq_empty)
   else $error("dump queue popped while empty");
 
   c_full :
-  cover property (@(posedge clk_core) disable iff (!rst_core_n) loop_dq_full);
+  cover property (@(posedge clk_core) disable iff (!check_n) loop_dq_full);
 
   c_drop :
-  cover property (@(posedge clk_core) disable iff (!rst_core_n) corr_dump_valid && loop_dq_full);
+  cover property (@(posedge clk_core) disable iff (!check_n) corr_dump_valid && loop_dq_full);
 
 endmodule
 
@@ -245,6 +266,15 @@ module kap_loop_rec_chk (
 
   int unsigned beats;
 
+  // Checks wait for the reset
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
+  wire check_n = rst_core_n && checking;
+
+  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
+
+  always @(posedge clk_core) checking <= reset_seen;
+
   // Beats of the record in progress
   always_ff @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -255,25 +285,25 @@ module kap_loop_rec_chk (
   end
 
   a_known :
-  assert property (@(posedge clk_core) rst_core_n |-> !$isunknown({loop_rec_valid, loop_rec_last}))
+  assert property (@(posedge clk_core) reset_seen && rst_core_n |-> !$isunknown({loop_rec_valid, loop_rec_last}))
   else $error("record valid or last unknown");
 
   a_last_on_eighth :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       loop_rec_valid |-> (loop_rec_last == (beats == REC_BEATS - 1)))
   else $error("record last on beat %0d", beats);
 
   a_no_gap :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       loop_rec_valid && !loop_rec_last |=> loop_rec_valid)
   else $error("record beats not back to back");
 
   a_last_with_valid :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) loop_rec_last |-> loop_rec_valid)
+  assert property (@(posedge clk_core) disable iff (!check_n) loop_rec_last |-> loop_rec_valid)
   else $error("record last without valid");
 
   c_back_to_back :
-  cover property (@(posedge clk_core) disable iff (!rst_core_n) loop_rec_last ##1 loop_rec_valid);
+  cover property (@(posedge clk_core) disable iff (!check_n) loop_rec_last ##1 loop_rec_valid);
 
 endmodule
 
@@ -309,20 +339,29 @@ module kap_loop_chk (
     end
   endfunction
 
+  // Checks wait for the reset
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
+  wire check_n = rst_core_n && checking;
+
+  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
+
+  always @(posedge clk_core) checking <= reset_seen;
+
   a_known :
-  assert property (@(posedge clk_core) rst_core_n |-> !$isunknown(
+  assert property (@(posedge clk_core) reset_seen && rst_core_n |-> !$isunknown(
       {loop_upd_wr, loop_evt_lock_change}
   ))
   else $error("loop update or lock event unknown");
 
   a_update_not_in_flight :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) loop_upd_wr |-> !in_flight(
+  assert property (@(posedge clk_core) disable iff (!check_n) loop_upd_wr |-> !in_flight(
       loop_upd_ch, corr_inflight_valid, corr_inflight_ch
   ))
   else $error("loop update written to channel %0d in flight", loop_upd_ch);
 
   c_update :
-  cover property (@(posedge clk_core) disable iff (!rst_core_n) loop_upd_wr);
+  cover property (@(posedge clk_core) disable iff (!check_n) loop_upd_wr);
 
 endmodule
 
@@ -356,6 +395,15 @@ module kap_loop_proc_chk #(
   int unsigned since_pop;
   logic updated;
 
+  // Checks wait for the reset
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
+  wire check_n = rst_core_n && checking;
+
+  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
+
+  always @(posedge clk_core) checking <= reset_seen;
+
   // Age of the dump in hand, and whether its update went out
   always_ff @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -375,31 +423,31 @@ module kap_loop_proc_chk #(
   end
 
   a_dump_bound :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       !idle |-> since_pop <= KAP_LOOP_DUMP_CYCLES_MAX)
   else $error("dump took more than %0d cycles", KAP_LOOP_DUMP_CYCLES_MAX);
 
   a_channel_in_range :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       loop_rec_start |-> ({1'b0, d_ch} < (KAP_CH_W + 1)'(CHANNELS)))
   else $error("dump for channel %0d out of range", d_ch);
 
   a_one_update :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) loop_upd_wr |-> !updated)
+  assert property (@(posedge clk_core) disable iff (!check_n) loop_upd_wr |-> !updated)
   else $error("two loop updates from one dump");
 
   a_update_before_record :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       loop_upd_wr |-> !loop_rec_busy && !loop_rec_start)
   else $error("loop update after the record started");
 
   a_update_increment :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       loop_upd_wr |-> (loop_upd_data[LU_CODE_INC_LSB+:32] >= KAP_CODE_INC_MIN) &&
       (loop_upd_data[LU_CODE_INC_LSB+:32] < KAP_CODE_INC_LIMIT))
   else $error("loop update increment %h out of range", loop_upd_data[LU_CODE_INC_LSB+:32]);
 
   c_update_waits :
-  cover property (@(posedge clk_core) disable iff (!rst_core_n) !idle && since_pop > 200);
+  cover property (@(posedge clk_core) disable iff (!check_n) !idle && since_pop > 200);
 
 endmodule

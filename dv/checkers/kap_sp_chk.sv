@@ -47,18 +47,23 @@ module kap_sp_chk (
     end
   end
 
-  // A reset that comes from a synchronizer flop can start low in a
-  // simulation from a random state, so checks start after the first edge
-  logic started = 1'b0;
+  // Checks start once the reset has been seen asserted, because a reset from a
+  // synchronizer can start high in a run from a random state. The flag reaches
+  // the checks through a flop, so that no check runs at the edge that takes the
+  // reset, where Verilator reads the disable condition after the edge.
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
   logic check_n;
 
-  always @(posedge clk_core) started <= 1'b1;
+  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
 
-  assign check_n = rst_core_n && started;
+  always @(posedge clk_core) checking <= reset_seen;
+
+  assign check_n = rst_core_n && checking;
 
   // Reset
   a_no_valid_in_reset :
-  assert property (@(posedge clk_core) started && !rst_core_n |-> !sp_blk_corr_valid && !sp_blk_acq_valid)
+  assert property (@(posedge clk_core) reset_seen && !rst_core_n |-> !sp_blk_corr_valid && !sp_blk_acq_valid)
   else $error("kap_sp: block valid during core reset");
 
   // Handshake

@@ -36,6 +36,18 @@ module kap_top_chk #(
   logic [15:0] epochs;
   logic [31:0] code_inc;
 
+  // Checks start once the reset has been seen asserted, because a reset from a
+  // synchronizer can start high in a run from a random state. The flag reaches
+  // the checks through a flop, so that no check runs at the edge that takes the
+  // reset, where Verilator reads the disable condition after the edge.
+  logic reset_seen = 1'b0;
+  logic checking = 1'b0;
+  wire check_n = rst_core_n && checking;
+
+  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
+
+  always @(posedge clk_core) checking <= reset_seen;
+
   assign beat_fire = m_axis_tvalid && m_axis_tready;
 
   // Record assembly
@@ -120,46 +132,46 @@ module kap_top_chk #(
   // starts from a random state with its reset already low clears only at an edge,
   // and a sequence keeps no state of its own that could start random.
   a_reset_quiet :
-  assert property (@(posedge clk_core) !rst_core_n ##1 !rst_core_n |->
+  assert property (@(posedge clk_core) reset_seen && !rst_core_n ##1 !rst_core_n |->
       !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
       !s_axil_rvalid && !m_axis_tvalid && !irq)
   else $error("port active during a core reset");
 
   // Eight beats a record
   a_tlast_eighth :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       beat_fire |-> m_axis_tlast == (beat_index == 3'd7))
   else $error("tlast on beat %0d", beat_index);
 
   a_record_type :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       record_done |-> beat0[63:56] == 8'h01 && channel < CHANNELS)
   else $error("record type 0x%02x channel %0d", beat0[63:56], channel);
 
   // One record per epoch: a channel's epochs advance, and the epoch counter steps by one
   a_epoch_advances :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       record_done && known |-> epoch_sample > last_epoch[channel])
   else $error("channel %0d epoch 0x%0h after 0x%0h", channel, epoch_sample, last_epoch[channel]);
 
   a_epoch_counter :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       record_done && (same_run || first) |-> counter_ok)
   else $error("channel %0d epoch counter %0d after %0d", channel, epochs, last_epochs[channel]);
 
   a_new_run_first :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       record_done && known && run != last_run[channel] |-> first)
   else $error("channel %0d run %0d begins without the first flag", channel, run);
 
   a_start_after_stop :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       record_done && known && last_stop[channel] |-> first && partial)
   else $error("channel %0d record after its stop is not a start", channel);
 
   // Consecutive dumps of a channel are contiguous in sample count
   a_contiguous :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       record_done && known && !last_stop[channel] && !partial && !loss |-> contiguous)
   else
     $error(
@@ -171,7 +183,7 @@ module kap_top_chk #(
 
   // Records leave in pass order
   a_pass_order :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+  assert property (@(posedge clk_core) disable iff (!check_n)
       record_done && any_seen |-> epoch_sample[47:3] >= last_any_epoch[47:3])
   else
     $error(

@@ -9,6 +9,10 @@ dv/checkers/kap_axil_chk.sv
 dv/checkers/kap_axis_chk.sv
 dv/checkers/kap_top_chk.sv
 dv/checkers/kap_acq_chk.sv
+dv/checkers/kap_formal_fifo_chk.sv
+dv/checkers/kap_formal_async_fifo_chk.sv
+dv/checkers/kap_formal_sched_chk.sv
+dv/checkers/kap_formal_commit_chk.sv
 dv/checkers/kap_binds_common.sv
 dv/checkers/kap_binds_sp.sv
 dv/checkers/kap_binds_cgen.sv
@@ -17,6 +21,10 @@ dv/checkers/kap_binds_loop.sv
 dv/checkers/kap_binds_host.sv
 dv/checkers/kap_binds_top.sv
 dv/checkers/kap_binds_acq.sv
+dv/checkers/kap_formal_binds_common.sv
+dv/checkers/kap_formal_binds_loop.sv
+dv/checkers/kap_formal_binds_top.sv
+dv/checkers/kap_cover_chk.sv
 +incdir+dv/tb
 dv/tb/kap_tb_if.sv
 dv/tb/kap_tb_pkg.sv

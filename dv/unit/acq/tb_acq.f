@@ -4,6 +4,9 @@
 -f rtl/acq/kap_acq.f
 dv/checkers/kap_fifo_chk.sv
 dv/checkers/kap_binds_common.sv
+dv/checkers/kap_formal_fifo_chk.sv
+dv/checkers/kap_formal_async_fifo_chk.sv
+dv/checkers/kap_formal_binds_common.sv
 dv/checkers/kap_async_fifo_chk.sv
 dv/checkers/kap_fft_chk.sv
 dv/checkers/kap_binds_fft.sv

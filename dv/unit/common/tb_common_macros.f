@@ -4,6 +4,9 @@
 dv/checkers/kap_fifo_chk.sv
 dv/checkers/kap_async_fifo_chk.sv
 dv/checkers/kap_binds_common.sv
+dv/checkers/kap_formal_fifo_chk.sv
+dv/checkers/kap_formal_async_fifo_chk.sv
+dv/checkers/kap_formal_binds_common.sv
 dv/unit/common/tb_common_ram_1r1w.sv
 dv/unit/common/tb_common_ram_sp.sv
 dv/unit/common/tb_common_fifo.sv

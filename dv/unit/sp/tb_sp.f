@@ -6,4 +6,7 @@ dv/checkers/kap_async_fifo_chk.sv
 dv/checkers/kap_sp_chk.sv
 dv/checkers/kap_binds_common.sv
 dv/checkers/kap_binds_sp.sv
+dv/checkers/kap_formal_fifo_chk.sv
+dv/checkers/kap_formal_async_fifo_chk.sv
+dv/checkers/kap_formal_binds_common.sv
 dv/unit/sp/tb_sp.sv

@@ -1,0 +1,41 @@
+// Binds for the proved properties of the shared FIFOs
+
+bind kap_fifo kap_formal_fifo_chk #(
+    .WIDTH (WIDTH),
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_kap_formal_fifo_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .clear    (clear),
+    .push     (push),
+    .push_data(push_data),
+    .full     (full),
+    .pop      (pop),
+    .pop_data (pop_data),
+    .empty    (empty),
+    .level    (level)
+);
+
+bind kap_async_fifo kap_formal_async_fifo_chk #(
+    .WIDTH (WIDTH),
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_kap_formal_async_fifo_chk (
+    .wr_clk       (wr_clk),
+    .wr_en        (wr_en),
+    .wr_data      (wr_data),
+    .wr_full      (wr_full),
+    .rd_clk       (rd_clk),
+    .rd_rst_n     (rd_rst_n),
+    .rd_en        (rd_en),
+    .rd_data      (rd_data),
+    .rd_empty     (rd_empty),
+    .wr_side_rst_n(wr_side_rst_n),
+    .wr_up        (wr_up),
+    .wr_gray      (wr_gray),
+    .rd_gray_sync (rd_gray_sync),
+    .rd_gray      (rd_gray),
+    .wr_gray_sync (wr_gray_sync),
+    .wr_up_sync   (wr_up_sync)
+);
