@@ -4,11 +4,14 @@
 import argparse
 import concurrent.futures
 import hashlib
+import itertools
 import os
+import queue
 import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 BUILD_PARAMS = {
@@ -25,14 +28,25 @@ def seed_number(name):
     return int(hashlib.sha256(name.encode()).hexdigest()[:7], 16) + 1
 
 
-def parse_list(path):
+def parse_list(path, marks=None):
+    """Runs of a list. "include FILE" reads another list (relative to this one), and
+    "known NAME BUILD SEED REASON" marks a run of an included list as a known failure."""
     runs = []
+    marks = {} if marks is None else marks
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             line = line.split("#", 1)[0].strip()
             if not line:
                 continue
             words = shlex.split(line)
+            if words[0] == "include" and len(words) == 2:
+                runs += parse_list(os.path.join(os.path.dirname(path), words[1]), marks)
+                continue
+            if words[0] == "known":
+                if len(words) < 5:
+                    sys.exit(f"{path}:{number}: expected known, name, build, seed, reason")
+                marks[tuple(words[1:4])] = {"where": f"{path}:{number}", "used": False}
+                continue
             if len(words) < 5:
                 sys.exit(f"{path}:{number}: expected name, file list, top, build, seed")
             run = {
@@ -61,7 +75,18 @@ def parse_list(path):
                 else:
                     run["args"].append(word)
             runs.append(run)
+    for run in runs:
+        mark = marks.get((run["name"], run["build"], run["seed"]))
+        if mark:
+            run["known"] = True
+            mark["used"] = True
     return runs
+
+
+def check_marks(marks):
+    for mark in marks.values():
+        if not mark["used"]:
+            sys.exit(f"{mark['where']}: known run is not in the list")
 
 
 def judge(code, log):
@@ -95,15 +120,22 @@ def verilator_build(run, options):
     key = hashlib.sha256("|".join(build_key(run)).encode()).hexdigest()[:10]
     folder = os.path.join(options.build, "verilator", f"{run['top']}.{run['build']}.{key}")
     binary = os.path.join(folder, "V" + run["top"])
-    if os.path.exists(binary):
-        return binary, None
     os.makedirs(folder, exist_ok=True)
+
+    # A testbench's own settings for Verilator sit beside its file list
+    settings = os.path.join(os.path.dirname(run["filelist"]), run["top"] + ".vlt")
+    extra = [settings] if os.path.exists(settings) else []
+
+    # Verilator skips an unchanged model and make rebuilds only what changed
     command = shlex.split(options.verilator) + [
-        "--binary", "--timing", "--assert", "--coverage", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-        "-O2", "-j", str(options.build_jobs), "--Mdir", folder, "--top-module", run["top"], "-f", run["filelist"],
+        "--binary", "--timing", "--assert"] + shlex.split(options.coverage) + [
+        "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2", "-j", str(options.build_jobs),
+        "--Mdir", folder, "--top-module", run["top"]] + extra + ["-f", run["filelist"],
     ] + BUILD_PARAMS[run["build"]] + run["params"]
+    start = time.time()
     with open(os.path.join(folder, "build.log"), "w") as log:
         code = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT)
+    print(f"built {folder} in {time.time() - start:.0f} s", flush=True)
     if code != 0 or not os.path.exists(binary):
         return None, f"verilator build failed, see {folder}/build.log"
     return binary, None
@@ -144,41 +176,95 @@ def execute(run, label, folder, command):
     return label, run, verdict, time.time() - start
 
 
+def report(outcome, results):
+    label, run, verdict, seconds = outcome
+    state = "PASS" if verdict is None else ("KNOWN" if run["known"] else "FAIL")
+    print(f"{state:5} {label:60} {seconds:7.1f} s {verdict or ''}", flush=True)
+    results.append((state, label, run))
+
+
+def run_verilator_lists(runs, options, results):
+    """Build each model, the one with most runs first, and run its runs on a shared set
+    of workers. A built model's runs go ahead of the models still to build."""
+    keys = sorted({build_key(r) for r in runs},
+                  key=lambda k: (-sum(build_key(r) == k for r in runs), k[0].startswith("dv/tb/")))
+    if not options.build_jobs:
+        options.build_jobs = max(2, options.jobs // len(keys))
+    work = queue.PriorityQueue()
+    built = {}
+    lock = threading.Lock()
+    left = [len(keys) + len(runs)]
+    order = itertools.count()
+    for key in keys:
+        work.put((1, next(order), "build", key))
+
+    def worker():
+        while True:
+            _, _, kind, item = work.get()
+            if kind == "stop":
+                return
+            if kind == "build":
+                try:
+                    built[item] = verilator_build({"filelist": item[0], "top": item[1], "build": item[2],
+                                                   "params": item[3].split()}, options)
+                except OSError as error:
+                    built[item] = (None, f"verilator build failed: {error}")
+                for run in sorted((r for r in runs if build_key(r) == item), key=lambda r: r["timeout"]):
+                    work.put((0, next(order), "run", run))
+            else:
+                outcome = run_verilator(item, options, built)
+                with lock:
+                    report(outcome, results)
+            with lock:
+                left[0] -= 1
+                if left[0] == 0:
+                    for _ in range(options.jobs):
+                        work.put((2, next(order), "stop", None))
+
+    threads = [threading.Thread(target=worker) for _ in range(options.jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("lists", nargs="+")
     parser.add_argument("--sim")
     parser.add_argument("--random")
     parser.add_argument("--verilator")
+    parser.add_argument("--coverage", default="",
+                        help="Verilator coverage options, none unless given")
     parser.add_argument("--build", default="build")
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--build-jobs", type=int,
+                        help="compile jobs of each Verilator build, the jobs shared out unless given")
+    parser.add_argument("--timeout-scale", type=float, default=1.0,
+                        help="factor on every run's time limit")
     parser.add_argument("--only", help="regular expression on run names")
     options = parser.parse_args()
-    options.build_jobs = 2
 
     runs = []
+    marks = {}
     for path in options.lists:
-        runs += parse_list(path)
+        runs += parse_list(path, marks)
+    check_marks(marks)
+    for run in runs:
+        run["timeout"] = int(run["timeout"] * options.timeout_scale)
     if options.only:
         runs = [r for r in runs if re.search(options.only, r["name"])]
     if not runs:
         sys.exit("no runs listed")
 
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        if options.verilator:
-            keys = sorted({build_key(r) for r in runs})
-            options.build_jobs = max(2, options.jobs // len(keys))
-            built = dict(zip(keys, pool.map(lambda k: verilator_build(
-                {"filelist": k[0], "top": k[1], "build": k[2], "params": k[3].split()}, options), keys)))
-            jobs = [pool.submit(run_verilator, r, options, built) for r in runs]
-        else:
+    if options.verilator:
+        run_verilator_lists(runs, options, results)
+    else:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
             jobs = [pool.submit(run_sim, r, options) for r in runs]
-        for job in concurrent.futures.as_completed(jobs):
-            label, run, verdict, seconds = job.result()
-            state = "PASS" if verdict is None else ("KNOWN" if run["known"] else "FAIL")
-            print(f"{state:5} {label:60} {seconds:7.1f} s {verdict or ''}", flush=True)
-            results.append((state, label, run))
+            for job in concurrent.futures.as_completed(jobs):
+                report(job.result(), results)
 
     failed = [r for r in results if r[0] == "FAIL"]
     known = [r for r in results if r[0] == "KNOWN"]

@@ -345,9 +345,17 @@ module tb_top #(
   // Closing checks, the scoreboard and the one result line
   string result_detail;
 
+  // The model reports a phase reversal in the fine dumps of the last fine result it
+  // checked, which is a data-bit flip inside the fine-frequency window
+  bit fine_flip_checked;
+
+  cov_bitflip_fine :
+  cover property (@(posedge clk_core) fine_flip_checked);
+
   task automatic finish_test();
     int model_errors;
     int unsigned value;
+    if (is_acq_test(test_name) && kap_acq_dpi_fine_flips() > 0) fine_flip_checked = 1'b1;
     quiesce();
     drain_stream();
     host.read_reg(REG_SAMPLE_COUNT_LO, value);
