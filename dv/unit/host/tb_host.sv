@@ -1680,10 +1680,13 @@ module tb_host #(
     $finish;
   end
 
-  // Watchdog
+  // Cycle watchdog
+  // A full pass takes about 28,000 cycles, so a stall anywhere ends the run
+  // well before the runner's wall-clock limit.
+  localparam int WATCHDOG_CYCLES = 200_000;
   initial begin
-    #80_000_000;
-    $fatal(1, "tb_host timed out");
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "tb_host: FAIL, watchdog time-out after %0d cycles", WATCHDOG_CYCLES);
   end
 
 endmodule
