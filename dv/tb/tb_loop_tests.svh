@@ -41,6 +41,20 @@ function automatic longint unsigned loop_word(input loop_set_t s);
   return w;
 endfunction
 
+// Shifts to take off at ratio times the sample rate a set was made for
+function automatic int doublings(input real ratio);
+  int count = 0;
+  while (ratio >= 1.414) begin
+    ratio = ratio / 2.0;
+    count++;
+  end
+  while (ratio < 0.707) begin
+    ratio = ratio * 2.0;
+    count--;
+  end
+  return count;
+endfunction
+
 // Pull-in gains for samples_per_epoch samples in a code period. The shifts were
 // tried on the loop model at 5,000 samples, where the FLL takes out a few hundred Hz
 // in about 50 epochs. We keep PLL_K2 only four below PLL_K1 because the FLL also
@@ -49,16 +63,7 @@ endfunction
 // shift.
 function automatic loop_set_t loop_tracking(input real samples_per_epoch, input bit glonass);
   loop_set_t s;
-  int offset = 0;
-  real ratio = samples_per_epoch / 5000.0;
-  while (ratio >= 1.414) begin
-    ratio = ratio / 2.0;
-    offset++;
-  end
-  while (ratio < 0.707) begin
-    ratio = ratio * 2.0;
-    offset--;
-  end
+  int offset = doublings(samples_per_epoch / 5000.0);
   s.pll_k1 = 17 - offset;
   s.pll_k2 = 13 - offset;
   s.fll_kf = 15 - offset;
@@ -71,6 +76,27 @@ function automatic loop_set_t loop_tracking(input real samples_per_epoch, input 
   s.code_on = 30;
   s.bit_len = 0;
   s.bs_k = 3;
+  s.fll_wide = 0;
+  return s;
+endfunction
+
+// Typical set for GPS at 16 MSPS, as firmware scales it: one off every shift per
+// doubling of the sample rate, rounded to the nearest doubling
+function automatic loop_set_t loop_typical(input real samples_per_epoch, input bit glonass);
+  loop_set_t s;
+  int offset = doublings(samples_per_epoch / 16000.0);
+  s.pll_k1 = 15 - offset;
+  s.pll_k2 = 11 - offset;
+  s.fll_kf = 10 - offset;
+  s.dll_kd = 7 - offset;
+  s.est_log = 5;
+  s.carr_on = 13;
+  s.carr_off = 10;
+  s.pld_log = 2;
+  s.aid_ratio = glonass ? 21406 : 43577;
+  s.code_on = 30;
+  s.bit_len = 0;
+  s.bs_k = 8;
   s.fll_wide = 0;
   return s;
 endfunction
@@ -441,57 +467,91 @@ task automatic check_tracking(input int ch, input int sat, input real cn0_db, in
 endtask
 
 // ----------------------------------------------------------------------------
-task automatic test_loop_pull_in();
-  real cn0_db = 45.0;
+// Pull-in from a handoff min_hz to max_hz and a few tenths of a chip off, either
+// sign, until bit sync and four navigation bits or limit_s of signal
+task automatic pull_in_run(input real sample_mhz, input bit glonass, input real cn0_db,
+                           input loop_set_t set, input int min_hz, input int max_hz,
+                           input int min_chips, input real limit_s);
+  real sign;
   real freq_error;
   real chip_error;
   int sat;
   longint t_start;
-  longint unsigned params;
   int unsigned value;
 
-  loop_setup(5.0, 1.25, 420.0);
-  sat = kap_dpi_if_add_glonass(-1800.0, 211.37, cn0_db, 1);
+  loop_setup(sample_mhz, sample_mhz / 4.0, limit_s * 1000.0 + 40.0);
+  if (glonass) begin
+    sat = kap_dpi_if_add_glonass(-1800.0, 211.37, cn0_db, 1);
+  end else begin
+    real doppler = real'(int'(host.rand_below(8001)) - 4000);
+    real phase = real'(host.rand_below(102300)) / 100.0;
+    sat = kap_dpi_if_add_gps(1 + int'(host.rand_below(32)), doppler, phase, cn0_db, 1);
+  end
   bring_up();
-  params = loop_word(loop_tracking(5000.0, 1'b1));
 
-  // A handoff a few hundred Hz and a fraction of a chip off
-  freq_error = (host.rand_below(2) ? 1.0 : -1.0) * (150.0 + real'(host.rand_below(100)));
-  chip_error = (host.rand_below(2) ? 1.0 : -1.0) * (0.2 + real'(host.rand_below(20)) / 100.0);
+  sign = host.rand_below(2) ? 1.0 : -1.0;
+  freq_error = sign * real'(min_hz + int'(host.rand_below(max_hz - min_hz + 1)));
+  sign = host.rand_below(2) ? 1.0 : -1.0;
+  chip_error = sign * real'(min_chips + int'(host.rand_below(20))) / 100.0;
   t_start = host.now_count() + 3000;
-  start_tracking(0, sat, t_start, params, freq_error, chip_error, 1'b1);
+  start_tracking(0, sat, t_start, loop_word(set), freq_error, chip_error, 1'b1);
   host.note($sformatf("start from a handoff %.0f Hz and %.2f chips off", freq_error, chip_error));
 
-  wait_bit_sync(0, sat, 4, t_start + longint'(0.40 * loop_fs));
+  wait_bit_sync(0, sat, 4, t_start + longint'(limit_s * loop_fs));
   quiesce();
   drain_stream();
   check_tracking(0, sat, cn0_db, 4, "pull-in");
   host.read_reg(REG_IRQ_STATUS, value);
   if (!value[IRQ_LOCK_CHANGE]) fail("LOCK_CHANGE not raised by the lock");
   if (value[IRQ_LOOP_LATE]) fail("LOOP_LATE raised in closed loop");
+  result_detail = {
+    result_detail,
+    $sformatf(
+        "; %s at %.2f MSPS from %.0f Hz and %.2f chips off",
+        glonass ? "GLONASS" : "GPS",
+        sample_mhz,
+        freq_error,
+        chip_error
+    )
+  };
   finish_test();
+endtask
+
+// GLONASS at 5 MSPS with the faster FLL of loop_tracking, below the sample port's range
+task automatic test_loop_pull_in();
+  pull_in_run(5.0, 1'b1, 45.0, loop_tracking(5000.0, 1'b1), 150, 249, 20, 0.40);
+endtask
+
+// GPS at 10 MSPS with the typical set, from what a search in 500 Hz bins hands over.
+// Without the fine stage the error can reach the bin edge at 250 Hz.
+task automatic test_gps_pull_in(input real cn0_db, input int min_hz, input int max_hz);
+  pull_in_run(10.0, 1'b0, cn0_db, loop_typical(10000.0, 1'b0), min_hz, max_hz, 30, 1.20);
+endtask
+
+task automatic test_glonass_pull_in_10msps();
+  pull_in_run(10.0, 1'b1, 45.0, loop_typical(10000.0, 1'b1), 50, 100, 20, 0.90);
 endtask
 
 // ----------------------------------------------------------------------------
 // Retunes of locked, bit-synchronized channels: lock, bit sync and the navigation
 // bits carry on across each landing
-task automatic test_retune_locked();
+task automatic retune_run(input real sample_mhz, input bit glonass, input loop_set_t base,
+                          input real limit_s);
   real cn0_db = 46.0;
   int sat;
   longint t_start;
-  loop_set_t base;
   loop_set_t narrow;
   loop_set_t moved;
-  longint period = 5000;
+  longint period = longint'(sample_mhz * 1000.0);
   int unsigned value;
   int retune_ch[$];
   int retune_seq[$];
   longint retune_count[$];
 
-  loop_setup(5.0, 1.25, 420.0);
-  sat = kap_dpi_if_add_glonass(2300.0, 77.6, cn0_db, 1);
+  loop_setup(sample_mhz, sample_mhz / 4.0, limit_s * 1000.0 + 80.0);
+  if (glonass) sat = kap_dpi_if_add_glonass(2300.0, 77.6, cn0_db, 1);
+  else sat = kap_dpi_if_add_gps(12, 2300.0, 155.2, cn0_db, 1);
   bring_up();
-  base = loop_tracking(5000.0, 1'b1);
   narrow = base;
   narrow.pll_k1 = base.pll_k1 - 1;
   narrow.pll_k2 = base.pll_k2 - 2;
@@ -505,8 +565,8 @@ task automatic test_retune_locked();
   t_start = host.now_count() + 3000;
   start_tracking(0, sat, t_start, loop_word(base), 40.0, 0.1, 1'b1);
   start_tracking(1, sat, t_start + 1234, loop_word(base), -35.0, -0.15, 1'b1);
-  wait_bit_sync(0, sat, 2, t_start + longint'(0.36 * loop_fs));
-  wait_bit_sync(1, sat, 2, t_start + longint'(0.36 * loop_fs));
+  wait_bit_sync(0, sat, 2, t_start + longint'(limit_s * loop_fs));
+  wait_bit_sync(1, sat, 2, t_start + longint'(limit_s * loop_fs));
 
   // Retunes at random points of an epoch: channel 0 narrowed, channel 1 narrowed,
   // then channel 0 moved to other thresholds
@@ -594,15 +654,29 @@ task automatic test_retune_locked();
   end
   host.read_reg(REG_IRQ_STATUS, value);
   if (value[IRQ_LOOP_LATE]) fail("LOOP_LATE raised in closed loop");
-  result_detail = {result_detail, $sformatf("; %0d retunes", retune_ch.size())};
+  result_detail = {
+    result_detail,
+    $sformatf(
+        "; %0d retunes, %s at %.2f MSPS", retune_ch.size(), glonass ? "GLONASS" : "GPS", sample_mhz
+    )
+  };
   finish_test();
 endtask
 
+// GLONASS at 5 MSPS with loop_tracking, below the sample port's range
+task automatic test_retune_locked();
+  retune_run(5.0, 1'b1, loop_tracking(5000.0, 1'b1), 0.36);
+endtask
+
+task automatic test_gps_retune_locked();
+  retune_run(10.0, 1'b0, loop_typical(10000.0, 1'b0), 0.70);
+endtask
+
 // ----------------------------------------------------------------------------
-// Reconfiguration in operation. Run A tracks eight satellites in closed loop and
-// changes channels 4 to 7 many times. Run B, after a core reset, replays the same
-// input and makes only the starts. Channels 0 to 3 must give the same records bit
-// for bit, and channels 4 to 7 up to their first change.
+// Reconfiguration in operation. Run A tracks eight satellites in closed loop on the
+// started channels and changes channels 4 to 7 many times. Run B, after a core reset,
+// replays the same input and makes only the starts. Every other started channel must
+// give the same records bit for bit, and channels 4 to 7 up to their first change.
 typedef struct {
   int ch;
   int kind;
@@ -618,30 +692,37 @@ real zd_phase[8] = '{12.3, 250.8, 511.1, 733.4, 901.9, 64.2, 377.7, 1001.5};
 real zd_cn0  [8] = '{46.0, 44.0, 47.0, 45.0, 48.0, 44.5, 46.5, 45.5};
 
 task automatic zd_synthesizer();
-  kap_dpi_if_init(loop_fs, 2.5e6, 2.0, 1, longint'(seed));
+  kap_dpi_if_init(loop_fs, loop_fs / 4.0, 2.0, 1, longint'(seed));
   for (int s = 0; s < 8; s++) begin
     void'(kap_dpi_if_add_gps(zd_prn[s], zd_dopp[s], zd_phase[s], zd_cn0[s], 1));
   end
 endtask
 
-// The starts of both runs: the same staged words and sample counts
-longint zd_t_start[8];
-int unsigned zd_dopp_word[8];
-longint zd_code_phase[8];
+// The starts of both runs: the same staged words and sample counts. Channels 4 to 7
+// are disturbed, every other started channel is left alone.
+longint zd_t_start[64];
+int unsigned zd_dopp_word[64];
+longint zd_code_phase[64];
 longint unsigned zd_params;
+int zd_count;
+
+function automatic bit zd_disturbed(input int ch);
+  return ch >= 4 && ch < 8;
+endfunction
 
 task automatic zd_starts(input bit first_run);
-  for (int ch = 0; ch < 8; ch++) begin
+  for (int ch = 0; ch < zd_count; ch++) begin
+    int sat = ch % 8;
     if (first_run) begin
       zd_t_start[ch] = host.now_count() + 2500 + 97 * ch;
-      stage_tracking(ch, ch, zd_t_start[ch], zd_params, random_hz(50), random_chips(20), 1'b0);
+      stage_tracking(ch, sat, zd_t_start[ch], zd_params, random_hz(50), random_chips(20), 1'b0);
       zd_dopp_word[ch]  = staged_dopp[ch];
       zd_code_phase[ch] = staged_phase[ch];
     end else begin
-      int unsigned carr_if = kap_dpi_if_word(ch, WORD_IF);
-      int unsigned rate = kap_dpi_if_word(ch, WORD_RATE);
-      int unsigned ratio = kap_dpi_if_word(ch, WORD_RATIO);
-      host.stage_sat_code(ch);
+      int unsigned carr_if = kap_dpi_if_word(sat, WORD_IF);
+      int unsigned rate = kap_dpi_if_word(sat, WORD_RATE);
+      int unsigned ratio = kap_dpi_if_word(sat, WORD_RATIO);
+      host.stage_sat_code(sat);
       host.stage_words(carr_if, zd_dopp_word[ch], rate, ratio);
       host.stage_phase(32'(zd_code_phase[ch] >> 32), zd_code_phase[ch][31:0], 1'b0);
       host.stage_t_start(zd_t_start[ch]);
@@ -653,7 +734,8 @@ endtask
 
 // A random change of a disturbed channel, staged; returns its kind
 task automatic zd_stage_change(input int ch, input bit active, input longint period,
-                               inout loop_set_t tuned, output longint t_start, output int kind);
+                               input int shift, inout loop_set_t tuned, output longint t_start,
+                               output int kind);
   int sat = int'(host.rand_below(8));
   int choice = int'(host.rand_below(5));
   t_start = 0;
@@ -672,10 +754,10 @@ task automatic zd_stage_change(input int ch, input bit active, input longint per
     end
   end else if (choice < 4) begin
     kind = KIND_RETUNE;
-    tuned.pll_k1 = 14 + int'(host.rand_below(3));
-    tuned.pll_k2 = 10 + int'(host.rand_below(3));
-    tuned.fll_kf = host.rand_below(2) ? 0 : 13 + int'(host.rand_below(2));
-    tuned.dll_kd = 7 + int'(host.rand_below(2));
+    tuned.pll_k1 = 14 + shift + int'(host.rand_below(3));
+    tuned.pll_k2 = 10 + shift + int'(host.rand_below(3));
+    tuned.fll_kf = host.rand_below(2) ? 0 : 13 + shift + int'(host.rand_below(2));
+    tuned.dll_kd = 7 + shift + int'(host.rand_below(2));
     tuned.est_log = 3 + int'(host.rand_below(3));
     tuned.pld_log = int'(host.rand_below(4));
     tuned.bs_k = 2 + int'(host.rand_below(4));
@@ -699,8 +781,11 @@ function automatic int zd_landing(input change_t c, input int n_a, ref int index
   return -1;
 endfunction
 
-task automatic test_reconfig_zero_disturbance();
-  longint period = 10000;
+// Run at sample_mhz with channels 0 to count - 1 in closed loop. The retune shifts
+// move with the sample rate like the loop parameters do.
+task automatic zd_run(input real sample_mhz, input int count);
+  longint period = longint'(sample_mhz * 1000.0);
+  int shift;
   longint end_a;
   longint ready[8];
   bit active[8];
@@ -711,10 +796,12 @@ task automatic test_reconfig_zero_disturbance();
   int compared = 0;
   loop_set_t tuned;
 
-  loop_setup(10.0, 2.5, 200.0);
+  loop_setup(sample_mhz, sample_mhz / 4.0, 200.0);
+  zd_count = count;
   zd_synthesizer();
-  zd_params = loop_word(loop_tracking(10000.0, 1'b0));
-  tuned = loop_tracking(10000.0, 1'b0);
+  zd_params = loop_word(loop_tracking(real'(period), 1'b0));
+  tuned = loop_tracking(real'(period), 1'b0);
+  shift = tuned.pll_k1 - loop_tracking(10000.0, 1'b0).pll_k1;
   bring_up();
   watch_irq(1 << IRQ_LOOP_LATE, "LOOP_LATE");
 
@@ -734,9 +821,9 @@ task automatic test_reconfig_zero_disturbance();
     longint t_start;
     int unsigned status;
     change_t c;
-    host.wait_samples(200 + longint'(host.rand_below(2400)));
+    host.wait_samples((200 + longint'(host.rand_below(2400))) * period / 10000);
     if (host.now_count() < ready[ch]) continue;
-    zd_stage_change(ch, active[ch], period, tuned, t_start, kind);
+    zd_stage_change(ch, active[ch], period, shift, tuned, t_start, kind);
     c.ch = ch;
     c.kind = kind;
     c.t_start = t_start;
@@ -818,7 +905,7 @@ task automatic test_reconfig_zero_disturbance();
   drain_stream();
 
   // Records of both runs up to the end of run A
-  for (int ch = 0; ch < 8; ch++) begin
+  for (int ch = 0; ch < zd_count; ch++) begin
     int index_a[$];
     int index_b[$];
     longint first_change = end_a;
@@ -833,7 +920,7 @@ task automatic test_reconfig_zero_disturbance();
     while (index_b.size() > 0 && records[index_b[$]][1][47:0] >= end_a) begin
       void'(index_b.pop_back());
     end
-    if (ch < 4 && index_a.size() != index_b.size()) begin
+    if (!zd_disturbed(ch) && index_a.size() != index_b.size()) begin
       fail($sformatf(
            "channel %0d: %0d records in run A, %0d in run B", ch, index_a.size(), index_b.size()));
     end
@@ -841,7 +928,7 @@ task automatic test_reconfig_zero_disturbance();
       record_t ra = records[index_a[n]];
       record_t rb = records[index_b[n]];
       longint  e = rec_epoch_sample(ra[1]);
-      if (ch >= 4 && e >= (first_change & ~64'd7) - 80) break;
+      if (zd_disturbed(ch) && e >= (first_change & ~64'd7) - 80) break;
       if (!records_equal(ra, rb)) begin
         int beat = 0;
         while (beat < 7 && ra[beat] === rb[beat]) beat++;
@@ -858,8 +945,10 @@ task automatic test_reconfig_zero_disturbance();
       end
       n_match++;
     end
-    if (ch < 4) compared += n_match;
-    if (ch < 4 && n_match < 30) fail($sformatf("channel %0d: %0d records compared", ch, n_match));
+    if (!zd_disturbed(ch)) compared += n_match;
+    if (!zd_disturbed(ch) && n_match < 30) begin
+      fail($sformatf("channel %0d: %0d records compared", ch, n_match));
+    end
   end
   result_detail = {
     $sformatf(
@@ -874,7 +963,8 @@ task automatic test_reconfig_zero_disturbance();
         ", latest landing %0d samples after the response, %0d records of others identical",
         landed_max,
         compared
-    )
+    ),
+    $sformatf(", %0d channels in closed loop at %.0f MSPS", zd_count, sample_mhz)
   };
   finish_test();
 endtask
@@ -1072,6 +1162,9 @@ function automatic bit is_loop_test(input string name);
   case (name)
     "loop_pull_in", "retune_locked", "reconfig_zero_disturbance": return 1'b1;
     "loop_late_closed", "loop_budget_64", "core_reset_closed": return 1'b1;
+    "gps_pull_in_45dbhz", "gps_pull_in_42dbhz", "gps_pull_in_bin_edge": return 1'b1;
+    "gps_retune_locked": return 1'b1;
+    "glonass_pull_in_10msps", "reconfig_zero_disturbance_32msps": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -1080,7 +1173,13 @@ task automatic run_loop_test(input string name);
   case (name)
     "loop_pull_in": test_loop_pull_in();
     "retune_locked": test_retune_locked();
-    "reconfig_zero_disturbance": test_reconfig_zero_disturbance();
+    "gps_pull_in_45dbhz": test_gps_pull_in(45.0, 100, 200);
+    "gps_pull_in_42dbhz": test_gps_pull_in(42.0, 100, 200);
+    "gps_pull_in_bin_edge": test_gps_pull_in(45.0, 235, 250);
+    "gps_retune_locked": test_gps_retune_locked();
+    "glonass_pull_in_10msps": test_glonass_pull_in_10msps();
+    "reconfig_zero_disturbance": zd_run(10.0, 8);
+    "reconfig_zero_disturbance_32msps": zd_run(32.0, CHANNELS);
     "loop_late_closed": test_loop_late_closed();
     "loop_budget_64": test_loop_budget_64();
     default: test_core_reset_closed();
