@@ -57,6 +57,46 @@ int kap_acq_search_exponent(uint32_t power) {
   return e;
 }
 
+// FFT halving schedule. An excess starts at 2h - S and grows by one at every stage; a
+// stage with a positive excess halves and takes two off it.
+
+uint32_t kap_acq_halving_stages(int halvings, int stages) {
+  uint32_t mask = 0;
+  int excess = 2 * halvings - stages;
+  for (int s = 0; s < stages; s++) {
+    excess++;
+    if (excess > 0) {
+      mask |= 1u << s;
+      excess -= 2;
+    }
+  }
+  return mask;
+}
+
+int kap_acq_halving_count(uint32_t stages) {
+  int count = 0;
+  for (; stages; stages &= stages - 1) count++;
+  return count;
+}
+
+// Gain of each frame in powers of two: the forward frame takes y x 2^max(0, -E_f); the
+// stored code spectrum is 2^17 r through the code frame, rounded to a quarter; the
+// product drops E_c; the inverse frame's unscaled sum is 2,048 times the correlation.
+// The magnitude stage divides by 256.
+double kap_acq_sum_scale(int e_f, int e_c) {
+  int forward_halvings = e_f > 0 ? e_f : 0;
+  int forward = (e_f < 0 ? -e_f : 0) -
+                kap_acq_halving_count(kap_acq_halving_stages(forward_halvings,
+                                                             KAP_ACQ_FRAME_STAGES));
+  int code = 17 - kap_acq_halving_count(kap_acq_halving_stages(KAP_ACQ_FRAME_STAGES,
+                                                               KAP_ACQ_FRAME_STAGES)) - 2;
+  int inverse = KAP_ACQ_FRAME_LOG2 -
+                kap_acq_halving_count(kap_acq_halving_stages(KAP_ACQ_INVERSE_HALVINGS,
+                                                             KAP_ACQ_FRAME_STAGES));
+  int amplitude = forward + code - e_c + inverse;
+  return ldexp(1.0, 2 * amplitude - 8);
+}
+
 // Front end
 
 void kap_acq_front_restart(kap_acq_front *front, uint32_t if_word, uint32_t rate, int shift) {
@@ -331,7 +371,7 @@ void kap_acq_search_run(const kap_acq_snapshot *snap, const kap_code_table *code
   // has been checked against the model
   int exponent_c = e_c >= 0 ? e_c : out->e_c.e_c;
   out->exponent = out->e_f + exponent_c;
-  double scale = ldexp(1.0, 10 - 2 * out->exponent);
+  double scale = kap_acq_sum_scale(out->e_f, exponent_c);
 
   for (int k = 0; k < KAP_ACQ_FRAME; k++) {
     code_re[k] = replica[k];

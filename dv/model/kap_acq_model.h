@@ -41,6 +41,18 @@ int64_t kap_acq_rnd(int64_t value, int shift);
 int64_t kap_acq_sat(int64_t value, int bits);
 int kap_acq_search_exponent(uint32_t power);
 
+// FFT halvings: the stages (bit s for stage s) at which a frame of the given number of
+// radix-2 stages halves its words, and the scale of the non-coherent sums that the
+// halvings of the forward, code and inverse frames give
+#define KAP_ACQ_FRAME_STAGES 11
+#define KAP_ACQ_FINE_STAGES 8
+#define KAP_ACQ_INVERSE_HALVINGS 6
+#define KAP_ACQ_FINE_HALVINGS 6
+
+uint32_t kap_acq_halving_stages(int halvings, int stages);
+int kap_acq_halving_count(uint32_t stages);
+double kap_acq_sum_scale(int e_f, int e_c);
+
 // Front end, restarted at a block
 typedef struct {
   uint32_t if_word;

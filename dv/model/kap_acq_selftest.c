@@ -362,6 +362,40 @@ static void test_result_words(void) {
   end("result words");
 }
 
+static void test_halvings(void) {
+  begin("FFT halving schedule");
+
+  // Worked cases of the specification
+  uint32_t inverse = kap_acq_halving_stages(KAP_ACQ_INVERSE_HALVINGS, KAP_ACQ_FRAME_STAGES);
+  uint32_t fine = kap_acq_halving_stages(KAP_ACQ_FINE_HALVINGS, KAP_ACQ_FINE_STAGES);
+  CHECK(inverse == 0x2ABu, "inverse frame halves at 0x%03x, not stages 0, 1, 3, 5, 7, 9", inverse);
+  CHECK(fine == 0x5Fu, "fine frame halves at 0x%02x, not stages 0 to 4 and 6", fine);
+  CHECK(kap_acq_halving_stages(1, 11) == 0x200u, "one halving at 0x%03x, not stage 9",
+        kap_acq_halving_stages(1, 11));
+  CHECK(kap_acq_halving_stages(11, 11) == 0x7FFu, "every stage");
+  CHECK(kap_acq_halving_stages(0, 11) == 0u, "no stage");
+
+  // Every count lands on exactly that many stages
+  for (int stages = KAP_ACQ_FINE_STAGES; stages <= KAP_ACQ_FRAME_STAGES; stages += 3) {
+    for (int h = 0; h <= stages; h++) {
+      uint32_t mask = kap_acq_halving_stages(h, stages);
+      CHECK(kap_acq_halving_count(mask) == h, "%d of %d stages: %d halvings", h, stages,
+            kap_acq_halving_count(mask));
+      CHECK(mask < (1u << stages), "%d of %d stages: mask 0x%x", h, stages, mask);
+    }
+  }
+
+  // The sums keep the scale 2^(10 - 2E) for every pair of exponents
+  for (int e_f = -4; e_f <= 11; e_f++) {
+    for (int e_c = 0; e_c <= 16; e_c++) {
+      double want = ldexp(1.0, 10 - 2 * (e_f + e_c));
+      CHECK(kap_acq_sum_scale(e_f, e_c) == want, "E_f %d E_c %d: scale %g", e_f, e_c,
+            kap_acq_sum_scale(e_f, e_c));
+    }
+  }
+  end("FFT halving schedule");
+}
+
 int main(void) {
   kap_acq_tables_init();
   test_tables();
@@ -371,6 +405,7 @@ int main(void) {
   test_snapshot();
   test_replica();
   test_fft();
+  test_halvings();
   test_peak_rules();
   test_search();
   test_fine();

@@ -1212,7 +1212,8 @@ endtask
 
 // ----------------------------------------------------------------------------
 // Detection trials: snapshots of up to 16 satellites at 42 dB-Hz, each with a random
-// code phase and a Doppler drawn evenly over the searched range
+// code phase and a Doppler drawn evenly over the searched range. The trials run at
+// 16 MSPS unless +ACQ_MSPS gives another rate.
 
 int  acq_trial_snapshots = 4;
 int  acq_trial_codes = 16;
@@ -1288,7 +1289,7 @@ task automatic test_acq_detection_42dbhz();
   longint start_cycles;
 
   acq_trial_options();
-  acq_setup(4.096, 40.96, 0.5, 2.0, 1.0);
+  acq_setup(16.0, 160.0, 4.092, 2.0, 1.0);
   s = acq_span(acq_default_settings(), acq_trial_span);
   time_limit_ps = acq_time_for(acq_trial_snapshots, longint
                                '(acq_trial_snapshots * acq_trial_codes) * s.bin_count * s.noncoh);
@@ -1355,7 +1356,10 @@ task automatic test_acq_detection_42dbhz();
       "FIGURE FFT saturation in %0d requests, target 0; %.3f MSPS, %0d bins of 500 Hz, K = %0d, threshold 0x%03x, %0d core cycles",
       acq_fft_sat, acq_fs / 1.0e6, s.bin_count, s.noncoh, s.threshold,
       acq_core_cycles - start_cycles);
-  if (trials < 64) fail($sformatf("only %0d trials ran, 64 needed", trials));
+  if (trials < acq_trial_snapshots * acq_trial_codes) begin
+    fail($sformatf("only %0d trials ran, %0d needed", trials, acq_trial_snapshots * acq_trial_codes
+         ));
+  end
   if (real'(detected) < 0.9 * trials) fail("detection probability below 0.9");
   if (HAS_FINE_FREQ && real'(fine_good) < 0.9 * trials)
     fail("fine-frequency error above 50 Hz in more than 10 % of trials");
@@ -1380,7 +1384,7 @@ task automatic test_acq_false_alarm();
   int entry;
 
   acq_trial_options();
-  acq_setup(4.096, 40.96, 0.5, 2.0, 1.0);
+  acq_setup(16.0, 160.0, 4.092, 2.0, 1.0);
   s = acq_span(acq_default_settings(), acq_trial_span);
   time_limit_ps = acq_time_for(1, 64 * s.bin_count * s.noncoh);
   bring_up();
@@ -1529,6 +1533,92 @@ task automatic test_acq_cold_search();
 endtask
 
 // ----------------------------------------------------------------------------
+// Abort helpers. Only ACQ_DONE is enabled on the pin from the write until the
+// completion, so the rise of irq times the aborted completion to the cycle. The
+// limits count from the cycle that accepts the write.
+localparam longint ACQ_ABORT_LIMIT = 10_000;
+localparam longint ACQ_ABORT_IDLE_LIMIT = 10;
+
+longint acq_irq_rise = -1;
+
+always @(posedge irq) acq_irq_rise = $time;
+
+task automatic acq_abort_start(input string what, output longint accept,
+                               output int unsigned status_at_ack);
+  acq_irq_clear(ACQ_IRQ_BITS);
+  host.write_reg(REG_IRQ_ENABLE, 1 << IRQ_ACQ_DONE);
+  host.core_wait(2);
+  if (irq) fail({what, ": ACQ_DONE pending before the abort"});
+  acq_irq_rise = -1;
+  host.write_reg(ACQ_ABORT, 0);
+  accept = host.last_write_accept;
+  acq_status(status_at_ack);
+endtask
+
+// Returns the cycles from the abort write's acceptance to ACQ_DONE on the pin
+task automatic acq_abort_finish(input string what, input longint accept, input longint limit,
+                                output longint cycles);
+  longint start = acq_core_cycles;
+  while (acq_irq_rise < 0 && acq_core_cycles - start < 2 * ACQ_ABORT_LIMIT) host.core_wait(1);
+  host.write_reg(REG_IRQ_ENABLE, 0);
+  cycles = acq_irq_rise < 0 ? -1 : (acq_irq_rise - accept) / (2 * core_half);
+  if (cycles < 0) begin
+    fail($sformatf(
+         "%s: no ACQ_DONE interrupt within %0d cycles of the abort", what, 2 * ACQ_ABORT_LIMIT));
+  end else if (cycles > limit) begin
+    fail($sformatf("%s: ACQ_DONE %0d cycles after the abort, limit %0d", what, cycles, limit));
+  end
+endtask
+
+// The aborted request has completed and the next one is running
+task automatic acq_check_aborted(input int tag, input int next_tag, input string what);
+  int unsigned status;
+  int unsigned tags;
+  acq_status(status);
+  host.read_reg(ACQ_TAGS, tags);
+  if (!status[ACQ_ST_ABORTED])
+    fail($sformatf("%s: ABORTED clear (ACQ_STATUS 0x%08x)", what, status));
+  if (tags[23:16] != tag[7:0] || tags[15:8] != next_tag[7:0]) begin
+    fail($sformatf(
+         "%s: ACQ_TAGS 0x%08x, expected request %0d completed and %0d running",
+         what,
+         tags,
+         tag,
+         next_tag
+         ));
+  end
+endtask
+
+// Every expected result has been taken, so the queue must stay empty
+task automatic acq_expect_queue_empty(input string what);
+  int unsigned status;
+  int unsigned w0;
+  acq_status(status);
+  if (status[21:16] == 0) return;
+  host.read_reg(ACQ_RES_W0, w0);
+  fail($sformatf(
+       "%s: %0d unexpected results, the first of request %0d entry %0d",
+       what,
+       status[21:16],
+       w0[31:24],
+       w0[12:8]
+       ));
+endtask
+
+// The sample clock stops low between two blocks, so no sample reaches the front end
+task automatic acq_sample_clock_stop();
+  feed_stop();
+  @(negedge clk_sample);
+  force clk_sample = 1'b0;
+endtask
+
+task automatic acq_sample_clock_start();
+  release clk_sample;
+  feed_start();
+endtask
+
+// ----------------------------------------------------------------------------
+// Abort in mid-search with samples flowing and two requests queued behind it
 task automatic test_acq_abort_queued();
   acq_settings_t s;
   int tag_a;
@@ -1536,18 +1626,19 @@ task automatic test_acq_abort_queued();
   int tag_c;
   int unsigned status;
   int unsigned tags;
-  int unsigned results_at_ack;
+  int unsigned status_at_ack;
   longint abort_accept;
   longint done_time;
   longint abort_cycles;
   longint push_a;
   bit ok;
   bit pending;
+  bit pushed_during_abort;
   acq_words_t results[$];
   acq_outcome_t out;
   int from_a = 0;
 
-  acq_setup(4.096, 40.96, 0.5, 2.0, 80.0);
+  acq_setup(10.0, 100.0, 2.5, 2.0, 80.0);
   void'(kap_dpi_if_add_gps(3, 800.0, 500.5, 48.0, 1));
   bring_up();
   acq_table_all_gps();
@@ -1574,36 +1665,30 @@ task automatic test_acq_abort_queued();
     if ($time > time_limit_ps / 2) break;
     host.core_wait(acq_poll);
   end
-  acq_irq_clear(ACQ_IRQ_BITS);
-  host.write_reg(ACQ_ABORT, 0);
-  abort_accept = host.last_write_accept;
-  acq_status(status);
-  results_at_ack = status[21:16];
+  acq_abort_start("abort in mid-search", abort_accept, status_at_ack);
+  if (!status_at_ack[ACQ_ST_BUSY] || status_at_ack[ACQ_ST_WAIT_RING] ||
+      status_at_ack[ACQ_ST_WAIT_QUEUE]) begin
+    fail($sformatf("ACQ_STATUS 0x%08x at the abort, expected A in mid-search", status_at_ack));
+  end
 
   // C is pushed while A is being aborted; it reuses B's snapshot
-  s.codes = 32'h0000_000C;
+  s.codes   = 32'h0000_000C;
   s.options = 32'h3;
   acq_apply(s);
   acq_push_ok(tag_c, "request C");
-
-  acq_poll = 10;
-  acq_wait_done(tag_a, 20_000, "aborted request A", done_time);
-  abort_cycles = (done_time - abort_accept) / (2 * core_half);
-  if (abort_cycles > 10_000 + 40) fail($sformatf("abort took %0d cycles", abort_cycles));
-  acq_status(status);
-  if (!status[ACQ_ST_ABORTED]) fail("ABORTED not set after the abort");
   host.read_reg(ACQ_TAGS, tags);
-  if (tags[15:8] != tag_b)
-    fail($sformatf("B is not running after A's abort (ACQ_TAGS 0x%08x)", tags));
-  acq_irq_pending(IRQ_ACQ_DONE, pending);
-  if (!pending) fail("ACQ_DONE not raised by the aborted request");
+  pushed_during_abort = tags[15:8] == tag_a;
+  acq_abort_finish("abort in mid-search", abort_accept, ACQ_ABORT_LIMIT, abort_cycles);
+  acq_check_aborted(tag_a, tag_b, "abort in mid-search");
 
-  // A's results are those pushed before the abort was acknowledged
+  // A keeps the results it pushed before the abort was acknowledged
   acq_check_snapshot(acq_req[tag_a], 0, push_a, push_a + 6 * core_half, "request A", ok);
   acq_status(status);
-  if (status[21:16] != results_at_ack) begin
+  if (status[21:16] != status_at_ack[21:16]) begin
     fail($sformatf(
-         "%0d results after the abort, %0d when it was acknowledged", status[21:16], results_at_ack
+         "%0d results after the abort, %0d when it was acknowledged",
+         status[21:16],
+         status_at_ack[21:16]
          ));
   end
   acq_take_results(int'(status[21:16]), 10_000, "request A", results);
@@ -1618,7 +1703,7 @@ task automatic test_acq_abort_queued();
   end
   if (from_a == 8) fail("every code of A finished before the abort: nothing was aborted");
 
-  // B and C complete normally on B's snapshot
+  // B and C complete normally on B's snapshot, and nothing more of A arrives
   acq_poll = 400;
   results.delete();
   acq_wait_done(tag_b, 2_000_000, "request B", done_time);
@@ -1633,6 +1718,8 @@ task automatic test_acq_abort_queued();
     acq_check_result(results[1], tag_c, 2, "request C", out);
     acq_check_result(results[2], tag_c, 3, "request C", out);
   end
+  host.core_wait(2000);
+  acq_expect_queue_empty("after B and C");
 
   // An abort with nothing running changes nothing
   acq_irq_clear(ACQ_IRQ_BITS);
@@ -1643,97 +1730,203 @@ task automatic test_acq_abort_queued();
   host.expect_reg(ACQ_STATUS, 0, 32'hFFFF_FFFD, "abort with nothing running");
   acq_irq_pending(IRQ_ACQ_DONE, pending);
   if (pending) fail("ACQ_DONE raised by an abort with nothing running");
-  result_detail =
-      $sformatf(", abort completed within %0d cycles, %0d results of A kept", abort_cycles, from_a);
+  result_detail = $sformatf(
+      ", ACQ_DONE %0d cycles after the abort (limit %0d), %0d results of A kept, C pushed %s",
+      abort_cycles,
+      ACQ_ABORT_LIMIT,
+      from_a,
+      pushed_during_abort ? "during the abort" : "after the abort"
+  );
   acq_finish();
 endtask
 
 // ----------------------------------------------------------------------------
+// Abort of a request that waits for room in a full result queue. A fills the queue
+// with 32 results. B, on the same snapshot, waits to push its first result and is
+// aborted with nothing behind it while the frame of its second code is still in the
+// engines. C then waits for room in turn and is aborted long after its last frame,
+// with D queued behind it; D reuses C's snapshot and completes once the queue is
+// emptied. A, B and C search one bin far from the signal, so every code is one frame
+// and no fine stage runs; D searches the signal's bin.
 task automatic test_acq_abort_waiting();
   acq_settings_t s;
-  int tag[3];
+  int tag[4];
   int unsigned status;
-  int unsigned value;
+  int unsigned status_at_ack;
   longint abort_accept;
+  longint cycles_alone;
+  longint cycles_queued;
   longint done_time;
-  longint cycles_ring;
-  longint cycles_queue;
   bit ok;
+  acq_words_t head;
   acq_words_t results[$];
   acq_outcome_t out;
+  int from_d = 0;
 
-  acq_setup(4.096, 40.96, 0.5, 2.0, 60.0);
+  acq_setup(10.0, 100.0, 2.5, 2.0, 80.0);
   void'(kap_dpi_if_add_gps(11, -1500.0, 77.7, 46.0, 1));
   bring_up();
   acq_table_all_gps();
 
-  // Abort while the request waits for the ring
   s = acq_default_settings();
   s.bin_count = 1;
   s.noncoh = 1;
+  s.codes = 32'hFFFF_FFFF;
   acq_apply(s);
-  acq_push_ok(tag[0], "request waiting for the ring");
-  host.core_wait(3000);
-  acq_status(status);
-  if (!status[ACQ_ST_WAIT_RING] || !status[ACQ_ST_BUSY])
-    fail($sformatf("ACQ_STATUS 0x%08x, expected WAIT_RING", status));
-  host.write_reg(ACQ_ABORT, 0);
-  abort_accept = host.last_write_accept;
-  acq_poll = 10;
-  acq_wait_done(tag[0], 20_000, "abort while waiting for the ring", done_time);
-  cycles_ring = (done_time - abort_accept) / (2 * core_half);
-  if (cycles_ring > 10_000 + 40)
-    fail($sformatf("abort while waiting for the ring took %0d cycles", cycles_ring));
-  host.expect_reg(ACQ_STATUS, 32'h0000_0020, 32'h003F_073D, "aborted while waiting for the ring");
-  host.read_reg(ACQ_RING_WAIT, value);
-  if (value < 3000) fail($sformatf("ACQ_RING_WAIT %0d after 3,000 cycles of waiting", value));
-
-  // Fill the result queue, then abort the request that waits for room
-  acq_poll = 400;
-  s.codes  = 32'hFFFF_FFFF;
-  acq_apply(s);
-  acq_push_ok(tag[1], "request filling the queue");
+  acq_push_ok(tag[0], "request filling the queue");
   s.codes   = 32'h0000_0C00;
   s.options = 32'h3;
   acq_apply(s);
-  acq_push_ok(tag[2], "request waiting for room");
-  acq_wait_done(tag[1], 2_000_000, "request filling the queue", done_time);
-  acq_check_snapshot(acq_req[tag[1]], 0, -1, -1, "request filling the queue", ok);
-  acq_wait_status(ACQ_ST_WAIT_QUEUE, 1'b1, 50_000, "request waiting for room");
-  host.expect_reg(ACQ_STATUS, 32'h0020_0015, 32'h003F_073D,
-                  "queue full, one request waiting for room");
-  host.write_reg(ACQ_ABORT, 0);
-  abort_accept = host.last_write_accept;
+  acq_push_ok(tag[1], "first request waiting for room");
+  acq_wait_done(tag[0], 2_000_000, "request filling the queue", done_time);
+  acq_check_snapshot(acq_req[tag[0]], 0, -1, -1, "request filling the queue", ok);
   acq_poll = 10;
-  acq_wait_done(tag[2], 20_000, "abort while waiting for room", done_time);
-  cycles_queue = (done_time - abort_accept) / (2 * core_half);
-  if (cycles_queue > 10_000 + 40)
-    fail($sformatf("abort while waiting for room took %0d cycles", cycles_queue));
-  host.expect_reg(ACQ_STATUS, 32'h0020_0020, 32'h003F_073D, "aborted while waiting for room");
+  acq_wait_status(ACQ_ST_WAIT_QUEUE, 1'b1, 50_000, "first request waiting for room");
+  host.expect_reg(ACQ_STATUS, 32'h0020_0015, 32'h003F_073D, "queue full, B waiting for room");
+  host.core_wait(500);
 
-  acq_take_results(32, 10_000, "full queue", results);
-  foreach (results[k]) acq_check_result(results[k], tag[1], k, "full queue", out);
+  // Nothing queued: the engine goes idle with the queue untouched and WAIT_QUEUE clear
+  acq_abort_start("abort of B", abort_accept, status_at_ack);
+  acq_abort_finish("abort of B", abort_accept, ACQ_ABORT_LIMIT, cycles_alone);
+  acq_check_aborted(tag[1], 0, "abort of B");
+  host.expect_reg(ACQ_STATUS, 32'h0020_0020, 32'h003F_073D, "B aborted, nothing queued");
+
+  // C takes a new snapshot and waits for room; D waits behind it
+  acq_poll  = 400;
+  s.codes   = 32'h0000_0C00;
+  s.options = 32'h1;
+  acq_apply(s);
+  acq_push_ok(tag[2], "second request waiting for room");
+  s.codes     = 32'h0000_0400;
+  s.options   = 32'h3;
+  s.bin_start = acq_doppler_word(-1500.0);
+  acq_apply(s);
+  acq_push_ok(tag[3], "request after the abort");
+  acq_wait_status(ACQ_ST_WAIT_QUEUE, 1'b1, 2_000_000, "second request waiting for room");
+  host.core_wait(20_000);
+  host.expect_reg(ACQ_STATUS, 32'h0020_0135, 32'h003F_073D,
+                  "queue full, C waiting for room and D queued");
+  host.expect_reg(ACQ_TAGS, {8'(tag[1]), 8'(tag[2]), 8'd0}, 32'h00FF_FF00, "C running");
+
+  // With D queued, D starts at once on C's snapshot
+  acq_poll = 10;
+  acq_abort_start("abort of C", abort_accept, status_at_ack);
+  acq_abort_finish("abort of C", abort_accept, ACQ_ABORT_LIMIT, cycles_queued);
+  acq_check_aborted(tag[2], tag[3], "abort of C");
+  acq_status(status);
+  if (status[21:16] != 32)
+    fail($sformatf("%0d results after the abort of C, 32 before", status[21:16]));
+
+  // A's results come out in order, then D's alone
+  acq_poll = 50;
+  acq_take_results(32, 20_000, "full queue", results);
+  foreach (results[k]) acq_check_result(results[k], tag[0], k, "full queue", out);
+  acq_wait_done(tag[3], 400_000, "request after the abort", done_time);
+  acq_status(status);
+  if (status[ACQ_ST_ABORTED]) fail("ABORTED still set after D completed normally");
+  acq_check_snapshot(acq_req[tag[2]], 0, -1, -1, "snapshot of C and D", ok);
   host.core_wait(2000);
   acq_status(status);
-  if (status[21:16] != 0) begin
-    acq_words_t late;
-    acq_read_head(late);
-    fail($sformatf(
-         "%0d results appeared after the abort, the first of request %0d entry %0d",
-         status[21:16],
-         late[0][31:24],
-         late[0][12:8]
-         ));
-    while (status[21:16] != 0) begin
-      acq_pop();
-      acq_status(status);
+  while (status[21:16] != 0) begin
+    acq_read_head(head);
+    acq_pop();
+    if (head[0][31:24] == tag[3] && from_d == 0) begin
+      acq_check_result(head, tag[3], 10, "request after the abort", out);
+      if (!out.detected) fail("request after the abort: PRN 11 at 46 dB-Hz not detected");
+      from_d++;
+    end else begin
+      fail($sformatf(
+           "unexpected result of request %0d entry %0d after the aborts of %0d and %0d",
+           head[0][31:24],
+           head[0][12:8],
+           tag[1],
+           tag[2]
+           ));
     end
+    acq_status(status);
   end
-  result_detail = $sformatf(", abort waiting for the ring %0d cycles, for room %0d cycles",
-                            cycles_ring, cycles_queue);
+  if (from_d != 1)
+    fail($sformatf("%0d results of the request after the abort, 1 expected", from_d));
+  result_detail = $sformatf(
+      ", ACQ_DONE %0d and %0d cycles after the aborts while waiting for room (limit %0d)",
+      cycles_alone,
+      cycles_queued,
+      ACQ_ABORT_LIMIT
+  );
   acq_finish();
 endtask
 
+// ----------------------------------------------------------------------------
+// Abort of a request that waits for a valid ring while the sample clock is stopped.
+// B waits behind it, starts at once on the still invalid ring and completes once the
+// clock runs again.
+task automatic test_acq_abort_ring_wait();
+  acq_settings_t s;
+  int tag[2];
+  int unsigned status;
+  int unsigned status_at_ack;
+  int unsigned value;
+  longint abort_accept;
+  longint abort_cycles;
+  longint done_time;
+  bit ok;
+  acq_words_t results[$];
+  acq_outcome_t out;
+
+  acq_setup(10.0, 100.0, 2.5, 2.0, 60.0);
+  void'(kap_dpi_if_add_gps(11, -1500.0, 77.7, 46.0, 1));
+  bring_up();
+  acq_table_all_gps();
+
+  s = acq_default_settings();
+  s.bin_count = 3;
+  s.bin_start = acq_doppler_word(-2000.0);
+  s.noncoh = 1;
+  s.codes = 32'h0000_0400;
+  acq_apply(s);
+  acq_push_ok(tag[0], "request waiting for the ring");
+  acq_push_ok(tag[1], "request after the abort");
+
+  // Two milliseconds of samples, then none
+  host.core_wait(200_000);
+  acq_sample_clock_stop();
+  host.core_wait(3000);
+  host.expect_reg(ACQ_STATUS, 32'h0000_0109, 32'h003F_073B,
+                  "waiting for the ring with the sample clock stopped");
+  host.read_reg(ACQ_RING_WAIT, value);
+  if (value < 200_000) fail($sformatf("ACQ_RING_WAIT %0d after 200,000 cycles of waiting", value));
+
+  acq_poll = 10;
+  acq_abort_start("abort while waiting for the ring", abort_accept, status_at_ack);
+  acq_abort_finish("abort while waiting for the ring", abort_accept, ACQ_ABORT_IDLE_LIMIT,
+                   abort_cycles);
+  acq_check_aborted(tag[0], tag[1], "abort while waiting for the ring");
+  host.expect_reg(ACQ_STATUS, 32'h0000_0029, 32'h003F_073B,
+                  "B waiting for the ring after the abort, no result");
+
+  // B keeps waiting until the clock runs again, then completes on a new capture
+  host.core_wait(5000);
+  host.expect_reg(ACQ_STATUS, 32'h0000_0029, 32'h003F_073B, "B still waiting, clock stopped");
+  acq_sample_clock_start();
+  acq_poll = 400;
+  acq_wait_done(tag[1], 2_000_000, "request after the abort", done_time);
+  acq_status(status);
+  if (status[ACQ_ST_ABORTED]) fail("ABORTED still set after B completed normally");
+  acq_check_snapshot(acq_req[tag[1]], 0, abort_accept, done_time, "request after the abort", ok);
+  acq_take_results(1, 100_000, "request after the abort", results);
+  if (results.size() == 1) begin
+    acq_check_result(results[0], tag[1], 10, "request after the abort", out);
+    if (!out.detected) fail("request after the abort: PRN 11 at 46 dB-Hz not detected");
+  end
+  host.core_wait(2000);
+  host.expect_reg(ACQ_STATUS, 0, 32'h003F_073D, "idle with an empty queue");
+  result_detail = $sformatf(
+      ", ACQ_DONE %0d cycles after the abort while waiting for the ring (limit %0d)",
+      abort_cycles,
+      ACQ_ABORT_IDLE_LIMIT
+  );
+  acq_finish();
+endtask
 // ----------------------------------------------------------------------------
 // A data-bit flip inside the 10 ms window leaves the fine Doppler within its step
 task automatic test_acq_bitflip_fine();
@@ -2279,6 +2472,7 @@ task automatic run_acq_test(input string name);
     "acq_cold_search": test_acq_cold_search();
     "acq_abort_queued": test_acq_abort_queued();
     "acq_abort_waiting": test_acq_abort_waiting();
+    "acq_abort_ring_wait": test_acq_abort_ring_wait();
     "acq_bitflip_fine": test_acq_bitflip_fine();
     "acq_result_queue_full": test_acq_result_queue_full();
     "acq_request_queue_full": test_acq_request_queue_full();
