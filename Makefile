@@ -17,7 +17,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 PYTHON    ?= python3
 
-.PHONY: all lint formal test test-model test-unit test-top test-verilator elab synth synth-builds mutants clean
+.PHONY: all lint formal test test-model test-unit test-top test-verilator coverage elab synth synth-builds pnr eqcheck gate-sim mutants clean
 
 all: lint test elab
 
@@ -55,6 +55,20 @@ test-top: | $(BUILD)
 test-verilator: | $(BUILD)
 	$(PYTHON) dv/run_tests.py --verilator "$(VERILATOR)" --build $(BUILD) --jobs $(JOBS) dv/tests/cases/verilator_ci.list
 
+# Coverage: unit and top-level runs under Verilator, merged and checked per unit against
+# 90% of lines and of branches, and every cover point hit. Too long for CI.
+COVERAGE_DIR  ?= $(BUILD)/coverage
+COVERAGE_OPTS ?= --coverage-line --coverage-user
+COVERAGE_TIMEOUT_SCALE ?= 1
+
+coverage: | $(BUILD)
+	rm -rf $(COVERAGE_DIR)/runs
+	$(PYTHON) dv/run_tests.py --verilator "$(VERILATOR)" --coverage "$(COVERAGE_OPTS)" \
+	  --build $(COVERAGE_DIR) --jobs $(JOBS) --build-jobs 1 --timeout-scale $(COVERAGE_TIMEOUT_SCALE) \
+	  dv/tests/cases/units.list dv/tests/cases/verilator.list; runs=$$?; \
+	$(PYTHON) dv/coverage/report.py --build $(COVERAGE_DIR); report=$$?; \
+	test $$runs -eq 0 && test $$report -eq 0
+
 # Elaboration: no unintended latch, loop, undriven or multiply driven net
 elab: | $(BUILD)
 	$(call elab_build,default,)
@@ -72,14 +86,30 @@ synth-builds: | $(BUILD)
 	$(call synth_build,no_glonass,HAS_GLONASS=0)
 	$(call synth_build,no_fine,HAS_FINE_FREQ=0)
 
-# Mutants: deliberate one-line faults on copies, each run against its test
-# Units whose whole share of the mutant table is killed; the README's known issues list
-# the survivors and unjudged rows of the others.
-MUTANT_UNITS ?= common cgen fft
+# Place and route of the synthesized block on ASAP7, through detailed route and the
+# final reports
+pnr: | $(BUILD)
+	$(pnr_recipe)
+
+# Equivalence of each synthesized unit, and of the full block, to the RTL
+eqcheck: | $(BUILD)
+	$(eqcheck_recipe)
+
+# Gate-level simulation: one top-level test on a netlist, and the reset check from
+# an unknown start
+gate-sim: | $(BUILD)
+	$(gate_sim_recipe)
+
+# Mutants: deliberate one-line faults on copies, each run against its test, and
+# one fault per bound checker that must make that checker fire. The acq share
+# joins once its survivors and time-outs are resolved (README, known issues).
+MUTANT_UNITS   ?= common sp cgen corr loop host fft
+MUTANT_TIMEOUT ?= 900
 
 mutants: | $(BUILD)
 	$(PYTHON) dv/mutants/run.py --sim "$(SIM_COMPILE)" --random="$(SIM_RANDOM)" \
-	  --compile-only="$(SIM_COMPILE_ONLY)" --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANT_UNITS)
+	  --compile-only="$(SIM_COMPILE_ONLY)" --build $(BUILD)/mutants --jobs $(JOBS) \
+	  --timeout $(MUTANT_TIMEOUT) --checkers $(MUTANT_UNITS)
 
 # Formal proofs of the FIFOs and the commit scheduler's pending-flag protocol
 formal: | $(BUILD)
