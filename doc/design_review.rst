@@ -112,9 +112,50 @@ Second review
      - ABORT waits for a frame boundary, which never comes while the search waits for the ring or for result-queue space.
      - medium
      - ABORT ends such a wait at once and completes the request as aborted through status and ACQ_DONE, with no result entry.
-     - ``acq_abort_waiting`` (fails on the result-queue wait, see the README's known issues), ``acq_abort_queued``
+     - ``acq_abort_waiting``, ``acq_abort_ring_wait``, ``acq_abort_queued`` (see also CR-1)
    * - SR-5
      - A saturated drop count is taken as exact, so the sample count stays behind for good and a handoff is accepted across the loss.
      - high
      - The drop count is 16 bits, and a saturated count is treated as a gap of unknown length: the era advances and nothing is added to the count.
      - ``overflow_saturated``, ``sp_unit``
+
+Code review
+-----------
+
+The landed block was reviewed as code against the interface specification. Each row
+gives the fault shown, its severity, the fix and the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - CR-1
+     - ABORT while a request waits for room in a full result queue, with its next code's frame still in the engines. The request completes once the result stage is idle, the code's coarse result closes a few cycles later and is pushed as a result of the next request, and WAIT_QUEUE stays set. An abort between the last result push and completion also marks as aborted a request that pushed every result.
+     - high
+     - An aborted request completes only after the coarse result of every code whose last frame was issued has arrived and been dropped. An abort in or after the cycle of the last result push is ignored.
+     - ``acq_abort_waiting``, ``acq_abort_ring_wait``, ``acq_abort_queued``, the acquisition unit test
+   * - CR-2
+     - The detection and false-alarm trials ran at 4.096 MSPS, below the sample port's 10 MSPS floor, so the detection figures were not measured on the input the block is specified for.
+     - medium
+     - The trial sets run at the default 16 MSPS, with spot checks at 10 and 32 MSPS for the two ends of the resampler.
+     - the trial runs of ``make test`` and ``make trials`` (see the README)
+   * - CR-3
+     - The closed-loop runs tracked GLONASS at 5 MSPS only, so GPS tracking at a specified sample rate and from an acquisition-grade start was never shown.
+     - medium
+     - GPS pull-in at 10 MSPS at 45 and 42 dB-Hz from a handoff, a GPS retune of locked channels, GLONASS at 10 MSPS, and zero disturbance with 64 channels in closed loop at 32 MSPS.
+     - ``gps_pull_in_45dbhz``, ``gps_pull_in_42dbhz``, ``gps_retune_locked``, ``glonass_pull_in_10msps``, ``reconfig_zero_disturbance_32msps``
+   * - CR-4
+     - From a random initial state a checker's counter property fires at the first clock edge, before any reset was seen, so checkers could not run from a random state.
+     - low
+     - Every checker's properties are gated on its unit's synchronized reset having been seen asserted.
+     - the Verilator runs of ``dv/tests/cases/verilator_ci.list``
+   * - CR-5
+     - The sequencer placed its inverse-FFT halvings by a fixed pattern that differed from the FFT engine's own schedule, which left a 0.4 % gain in the published sums.
+     - low
+     - One rule places the halvings of every frame kind, written once in the interface specification. The gain against NumPy is now below 0.2 %.
+     - ``acq_numpy_correlation``, ``fft_unit``
