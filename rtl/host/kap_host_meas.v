@@ -57,8 +57,23 @@ module kap_host_meas (
   wire pop = out_valid_q && m_axis_tready;
   wire [HOST_OUT_CNT_W:0] occupied = {1'b0, out_cnt_q} + {{HOST_OUT_CNT_W{1'b0}}, fetch_q};
   wire fetch = (stored_q != {HOST_MEAS_LEVEL_W{1'b0}}) && (occupied < HOST_OUT_SLOTS);
-  wire [HOST_OUT_CNT_W-1:0] kept_cnt = out_cnt_q - {{(HOST_OUT_CNT_W - 1) {1'b0}}, pop};
-  wire [HOST_OUT_CNT_W-1:0] out_cnt_d = kept_cnt + {{(HOST_OUT_CNT_W - 1) {1'b0}}, fetch_q};
+
+  // Both outcomes of a pop are formed from flops, so m_axis_tready, which arrives late
+  // from the consumer, only selects between them.
+  wire [HOST_OUT_CNT_W-1:0] fetch_cnt = {{(HOST_OUT_CNT_W - 1) {1'b0}}, fetch_q};
+  wire [HOST_OUT_CNT_W-1:0] cnt_stay = out_cnt_q + fetch_cnt;
+  wire [HOST_OUT_CNT_W-1:0] cnt_popped = out_cnt_q - {{(HOST_OUT_CNT_W - 1) {1'b0}}, 1'b1} + fetch_cnt;
+  wire [HOST_OUT_CNT_W-1:0] out_cnt_d = pop ? cnt_popped : cnt_stay;
+  wire valid_stay = (cnt_stay != {HOST_OUT_CNT_W{1'b0}});
+  wire valid_popped = (cnt_popped != {HOST_OUT_CNT_W{1'b0}});
+  wire [HOST_OUT_SLOTS-1:0] fill_stay;
+  wire [HOST_OUT_SLOTS-1:0] fill_popped;
+  assign fill_stay[0]   = fetch_q && (out_cnt_q == 2'd0);
+  assign fill_stay[1]   = fetch_q && (out_cnt_q == 2'd1);
+  assign fill_stay[2]   = fetch_q && (out_cnt_q == 2'd2);
+  assign fill_popped[0] = fetch_q && (out_cnt_q == 2'd1);
+  assign fill_popped[1] = fetch_q && (out_cnt_q == 2'd2);
+  assign fill_popped[2] = fetch_q && (out_cnt_q == 2'd3);
   wire [HOST_MEAS_LEVEL_W-1:0] push_one = {{(HOST_MEAS_LEVEL_W - 1) {1'b0}}, push};
   wire [HOST_MEAS_LEVEL_W-1:0] pop_one = {{(HOST_MEAS_LEVEL_W - 1) {1'b0}}, pop};
   wire [HOST_MEAS_LEVEL_W-1:0] fetch_one = {{(HOST_MEAS_LEVEL_W - 1) {1'b0}}, fetch};
@@ -133,23 +148,25 @@ module kap_host_meas (
       slot_last_q <= {HOST_OUT_SLOTS{1'b0}};
     end else begin
       out_cnt_q <= out_cnt_d;
-      out_valid_q <= (out_cnt_d != {HOST_OUT_CNT_W{1'b0}});
-      slot_last_q[0] <= (fetch_q && kept_cnt == 2'd0) ? fetch_last :
-          (pop ? slot_last_q[1] : slot_last_q[0]);
-      slot_last_q[1] <= (fetch_q && kept_cnt == 2'd1) ? fetch_last :
-          (pop ? slot_last_q[2] : slot_last_q[1]);
-      slot_last_q[2] <= (fetch_q && kept_cnt == 2'd2) ? fetch_last : slot_last_q[2];
+      out_valid_q <= pop ? valid_popped : valid_stay;
+      slot_last_q[0] <= pop ? (fill_popped[0] ? fetch_last : slot_last_q[1]) :
+          (fill_stay[0] ? fetch_last : slot_last_q[0]);
+      slot_last_q[1] <= pop ? (fill_popped[1] ? fetch_last : slot_last_q[2]) :
+          (fill_stay[1] ? fetch_last : slot_last_q[1]);
+      slot_last_q[2] <= pop ? (fill_popped[2] ? fetch_last : slot_last_q[2]) :
+          (fill_stay[2] ? fetch_last : slot_last_q[2]);
     end
   end
 
   // Output stage data: shift on a pop, and the fetched beat joins behind the
   // beats that stay
   always @(posedge clk_core) begin
-    slot_data_q[0] <= (fetch_q && kept_cnt == 2'd0) ? fetch_data :
-        (pop ? slot_data_q[1] : slot_data_q[0]);
-    slot_data_q[1] <= (fetch_q && kept_cnt == 2'd1) ? fetch_data :
-        (pop ? slot_data_q[2] : slot_data_q[1]);
-    slot_data_q[2] <= (fetch_q && kept_cnt == 2'd2) ? fetch_data : slot_data_q[2];
+    slot_data_q[0] <= pop ? (fill_popped[0] ? fetch_data : slot_data_q[1]) :
+        (fill_stay[0] ? fetch_data : slot_data_q[0]);
+    slot_data_q[1] <= pop ? (fill_popped[1] ? fetch_data : slot_data_q[2]) :
+        (fill_stay[1] ? fetch_data : slot_data_q[1]);
+    slot_data_q[2] <= pop ? (fill_popped[2] ? fetch_data : slot_data_q[2]) :
+        (fill_stay[2] ? fetch_data : slot_data_q[2]);
   end
 
   assign m_axis_tvalid = out_valid_q;
