@@ -101,9 +101,8 @@ gate-sim: | $(BUILD)
 	$(gate_sim_recipe)
 
 # Mutants: deliberate one-line faults on copies, each run against its test, and
-# one fault per bound checker that must make that checker fire. The acq share
-# joins once its survivors and time-outs are resolved (README, known issues).
-MUTANT_UNITS   ?= common sp cgen corr loop host fft
+# one fault per bound checker that must make that checker fire
+MUTANT_UNITS   ?= common sp cgen corr loop host fft acq
 MUTANT_TIMEOUT ?= 900
 
 mutants: | $(BUILD)

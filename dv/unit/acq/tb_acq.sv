@@ -8,6 +8,13 @@ module tb_acq;
   localparam MAX_BLOCKS = 65536;
   localparam RING_WORDS = 5120;
   localparam TIMEOUT = 3_000_000;
+  localparam integer ABORT_BOUND = 10_000;
+  localparam integer SEARCH_BOUND = 9_000_000;
+  localparam integer RING_VALID_LIMIT = 1_000_000;
+  localparam integer CYCLES_SLACK = 16;
+  localparam integer OPS_CYCLES_MAX = 6_000_000;
+  localparam integer CORR_CYCLES_MAX = 500_000;
+  localparam integer COLD_CYCLES_MAX = 10_000_000;
 
   // Register offsets
   localparam [11:0] R_IF = 12'h000;
@@ -373,13 +380,26 @@ module tb_acq;
   integer done_cycle = 0;
   integer wait_queue_end = 0;
   integer push_cycle = 0;
+  integer frozen_cycle = 0;
+  reg frozen_last = 1'b0;
   always @(posedge clk_core) begin
     cycle <= cycle + 1;
+    frozen_last <= ring_frozen;
+    if (ring_frozen && !frozen_last) frozen_cycle <= cycle;
     if (evt_result) push_cycle <= cycle;
     if (u_acqseq.u_ctrl.go_any) last_go_cycle <= cycle;
     if (u_acqseq.abort) abort_pulse_cycle <= cycle;
     if (evt_done) done_cycle <= cycle;
     if (u_acqseq.u_result.acq_wait_queue) wait_queue_end <= cycle + 1;
+  end
+
+  // Run watchdog
+  integer cycles_max = 0;
+  always @(posedge clk_core) begin
+    if ((cycles_max > 0) && (cycle >= cycles_max)) begin
+      $error("watchdog: run still going after %0d core cycles", cycles_max);
+      $finish;
+    end
   end
 
   // Shadow copy of the ring, taken from its write port
@@ -484,6 +504,19 @@ module tb_acq;
     if (rst_core_n && evt_done) done_seen <= done_seen + 1;
     if (rst_core_n && evt_result) result_seen <= result_seen + 1;
   end
+
+  task automatic wait_done_count(input integer count, input integer limit, input string what);
+    integer waited;
+    waited = 0;
+    while (done_seen < count) begin
+      @(posedge clk_core);
+      waited = waited + 1;
+      if (waited > limit) begin
+        $error("%s: ACQ_DONE %0d not seen within %0d cycles", what, count, limit);
+        $finish;
+      end
+    end
+  endtask
 
   task automatic check(input bit cond, input string what);
     if (!cond) begin
@@ -611,17 +644,35 @@ module tb_acq;
 
   // Correlation against NumPy: one request, its outputs dumped for the script
   task automatic test_corr();
+    integer accepted;
+    integer counted;
+    reg [31:0] ring_wait;
+
     load_table();
     settings(32'd0, bin_count, noncoh, fine_enable, 0);
     reg_write(R_PUSH, 32'd0, 1'b1);
     reg_write(R_CODES, codes_mask, 1'b0);
     reg_write(R_PUSH, 32'd0, 1'b0);
+    accepted = cycle;
     reg_read(R_TAGS, value);
     expect_value("tag of the first push", value[7:0], 32'd1);
     reg_write(R_TBL + 12'(16 * table_entry[0]) + 12'h4, 32'h0, 1'b1);
     wait_done(TIMEOUT);
     reg_read(R_STATUS, status);
     expect_value("not aborted", {31'd0, status[5]}, 32'd0);
+
+    // Request length against our own count from the push to ACQ_DONE. The
+    // slack covers the register round trip on either end.
+    reg_read(R_CYCLES, value);
+    reg_read(R_RING_WAIT, ring_wait);
+    counted = done_cycle - accepted;
+    $display("ACQ_CYCLES %0d, ACQ_RING_WAIT %0d; counted %0d and %0d", value, ring_wait, counted,
+             frozen_cycle - accepted);
+    check((value <= counted + CYCLES_SLACK) && (value + CYCLES_SLACK >= counted),
+          "ACQ_CYCLES counts the request's cycles");
+    check((ring_wait <= frozen_cycle - accepted + CYCLES_SLACK) &&
+          (ring_wait + CYCLES_SLACK >= frozen_cycle - accepted),
+          "ACQ_RING_WAIT counts the wait for the ring");
     dump_outputs();
     expect_value("one result per code", results, table_count);
   endtask
@@ -630,9 +681,9 @@ module tb_acq;
   task automatic test_cold();
     load_table();
     settings(codes_mask, bin_count, noncoh, fine_enable, 0);
-    wait_status(1, 1'b1, 40 * TIMEOUT);
+    wait_status(1, 1'b1, RING_VALID_LIMIT);
     reg_write(R_PUSH, 32'd0, 1'b0);
-    wait_done(20_000_000);
+    wait_done(SEARCH_BOUND);
     reg_read(R_CYCLES, value);
     $display("cold search: %0d cycles from the request, %0d of them waiting for the ring", value,
              u_acqseq.u_ctrl.acq_ring_wait);
@@ -734,7 +785,7 @@ module tb_acq;
     // Abort ends the wait for the ring at once
     abort_cycle = $time;
     reg_write(R_ABORT, 32'd0, 1'b0);
-    while (done_seen < 1) @(posedge clk_core);
+    wait_done_count(1, ABORT_BOUND, "abort of a wait for the ring");
     check(($time - abort_cycle) < 100, "abort of a wait for the ring completes at once");
     $display("FIGURE abort of a wait for the ring: done %0d cycles",
              done_cycle - abort_pulse_cycle);
@@ -750,7 +801,7 @@ module tb_acq;
     while (gap_request != 0) @(posedge clk_core);
 
     // The queued requests run in turn; the REUSE ones keep the snapshot
-    while (done_seen < 5) @(posedge clk_core);
+    wait_done_count(5, TIMEOUT, "queued requests");
     reg_read(R_SNAP_START_LO, value);
     check(value == gap_count[31:0], "the ring restarted at the gap");
     reg_read(R_SNAP_INFO, value);
@@ -796,7 +847,7 @@ module tb_acq;
         repeat (100) @(posedge clk_core);
       end
     end
-    while (done_seen < 6) @(posedge clk_core);
+    wait_done_count(6, TIMEOUT, "request behind a full queue");
     read_result(valid);
     check(!valid && (words[1] == 32'd0), "an empty result queue reads VALID 0 and zeros");
     reg_write(R_RES_POP, 32'd0, 1'b0);
@@ -829,11 +880,11 @@ module tb_acq;
     abort_cycle = $time;
     reg_write(R_ABORT, 32'd0, 1'b0);
     pushed_before = result_seen;
-    while (done_seen < 7) @(posedge clk_core);
+    wait_done_count(7, ABORT_BOUND, "abort in mid-search");
     $display("abort in mid-search completed after %0d cycles", ($time - abort_cycle) / 2);
     reg_read(R_STATUS, status);
     check(status[5] == 1'b1, "mid-search abort reports ABORTED");
-    while (done_seen < 8) @(posedge clk_core);
+    wait_done_count(8, TIMEOUT, "request queued behind the abort");
     check(result_seen == pushed_before + 1, "only the queued request pushed after the abort");
     while (1) begin
       read_result(valid);
@@ -853,7 +904,6 @@ module tb_acq;
 
   // Aborts of waits for room and of a search in mid-frame. The figures count
   // cycles from the abort pulse to ACQ_DONE, and from the last frame issued.
-  localparam integer ABORT_BOUND = 10_000;
   task automatic test_abort_waits();
     bit valid;
     integer entry0;
@@ -883,7 +933,7 @@ module tb_acq;
     check(u_acqseq.u_ctrl.in_flight != 4'd0, "a frame of its next code is in the engines");
     reg_write(R_ABORT, 32'd0, 1'b0);
     pushed_at_abort = result_seen;
-    while (done_seen < dones + 2) @(posedge clk_core);
+    wait_done_count(dones + 2, ABORT_BOUND, "abort of a wait for room");
     drain = done_cycle - last_go_cycle;
     $display("FIGURE abort of a wait for room: wait ends %0d, done %0d, last issue %0d cycles",
              wait_queue_end - abort_pulse_cycle, done_cycle - abort_pulse_cycle, drain);
@@ -904,7 +954,7 @@ module tb_acq;
       @(posedge clk_core);
     end
     reg_write(R_ABORT, 32'd0, 1'b0);
-    while (done_seen < dones + 3) @(posedge clk_core);
+    wait_done_count(dones + 3, ABORT_BOUND, "abort with the engines empty");
     $display("FIGURE abort of a wait for room, engines empty: done %0d cycles",
              done_cycle - abort_pulse_cycle);
     check((done_cycle - abort_pulse_cycle) <= 4, "abort of a wait for room alone within 4 cycles");
@@ -931,7 +981,7 @@ module tb_acq;
       end
     end
     check(taken == 33, "33 results after the aborted waits");
-    while (done_seen < dones + 4) @(posedge clk_core);
+    wait_done_count(dones + 4, TIMEOUT, "last queued request");
     reg_read(R_STATUS, status);
     check(!status[5] && !status[0], "the last queued request completed normally");
 
@@ -942,7 +992,7 @@ module tb_acq;
     while (u_acqseq.u_ctrl.slot_left != 12'd3) @(posedge clk_core);
     reg_write(R_ABORT, 32'd0, 1'b0);
     pushed_at_abort = result_seen;
-    while (done_seen < dones + 5) @(posedge clk_core);
+    wait_done_count(dones + 5, ABORT_BOUND, "abort in mid-frame");
     drain = done_cycle - last_go_cycle;
     $display("FIGURE abort in mid-frame: done %0d, last issue %0d cycles",
              done_cycle - abort_pulse_cycle, drain);
@@ -963,7 +1013,7 @@ module tb_acq;
       while (u_acqseq.u_result.state != 3'd2) @(posedge clk_core);
       repeat (offset) @(posedge clk_core);
       reg_write(R_ABORT, 32'd0, 1'b0);
-      while (done_seen < dones + 6 + (offset - 12)) @(posedge clk_core);
+      wait_done_count(dones + 6 + (offset - 12), ABORT_BOUND, "abort across the push");
       repeat (200) @(posedge clk_core);
       reg_read(R_STATUS, status);
       if (result_seen != pushed_at_abort) begin
@@ -1005,6 +1055,13 @@ module tb_acq;
     repeat (3) @(posedge clk_core);
 
     case (test_name)
+      "corr", "acq_corr": cycles_max = CORR_CYCLES_MAX;
+      "cold", "acq_cold": cycles_max = COLD_CYCLES_MAX;
+      "ops", "acq_ops": cycles_max = OPS_CYCLES_MAX;
+      default: cycles_max = 0;
+    endcase
+
+    case (test_name)
       "corr", "acq_corr": test_corr();
       "cold", "acq_cold": test_cold();
       "ops", "acq_ops":   test_ops();
@@ -1017,6 +1074,7 @@ module tb_acq;
     $fclose(sums_fd);
     sums_fd = 0;
     $display("block intake: longest wait for ready %0d cycles", ready_wait_max);
+    $display("core cycles: %0d of at most %0d", cycle, cycles_max);
     check(ready_wait_max <= 8, "every block taken within 8 cycles");
     if (failures == 0) $display("TB PASS %s", test_name);
     else $error("TB FAIL %s: %0d failures", test_name, failures);
