@@ -31,11 +31,12 @@ export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY = 0.55
 
-# The router stops after four repair passes. Nearly all violations left after the
-# first passes sit at the pins of the fakeregfile_128x64 macros and do not clear in
-# later ones, and each pass costs minutes, so the run ends with a count instead of
-# running through all 64 passes.
-export DETAILED_ROUTE_END_ITERATION = 4
+# Register file pins on the tracks above. Without this step make pnr stopped
+# with 14,939 violations after four router passes, about 98 % of them at the
+# fakeregfile_128x64 pins. With it, and the default of 64 passes, the route
+# ended with 269, still at those pins on M5 and V4, and the final reports were
+# not reached.
+export POST_MACRO_PLACE_TCL = $(abspath $(KAP_SYN_DIR)macro_pin_tracks.tcl)
 
 # Recovery and removal are left out until the resets are buffered
 export PRE_FLOORPLAN_TCL = $(abspath $(KAP_SYN_DIR)data_pins_only.tcl)

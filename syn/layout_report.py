@@ -110,6 +110,19 @@ def main():
     width = max(len(name) for name, _ in rows)
     for name, value in rows:
         print(f"{name:<{width}}  {value}")
+
+    # Targets: clean route, setup met at WC and hold met at BC
+    missed = []
+    if drc_count != 0:
+        missed.append(f"{drc_count} routing DRC violations")
+    if figures["setup_wns_WC"] < 0:
+        missed.append("setup at WC")
+    if figures["hold_wns_BC"] < 0:
+        missed.append("hold at BC")
+    if missed:
+        print("Layout targets missed: " + ", ".join(missed))
+        return 1
+    print("Layout targets met")
     return 0
 
 
