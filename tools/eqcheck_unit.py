@@ -74,6 +74,8 @@ def main():
     parser.add_argument("--keep", default="", help="modules kept as their own level")
     parser.add_argument("--budget", type=int, default=1800, help="wall-clock budget of the proof in seconds")
     parser.add_argument("--threads", type=int, default=2)
+    parser.add_argument("--reset", default="", help="reset inputs held at the start, as NAME=VALUE, space separated")
+    parser.add_argument("--reset-cycles", type=int, default=8, help="ticks for which the reset is held")
     arguments = parser.parse_args()
 
     work = Path(arguments.work).resolve()
@@ -141,6 +143,10 @@ def main():
         "report_json: 'report.json'",
         "log_file: 'eqcheck.log'",
     ]
+    if arguments.reset:
+        levels = [item.split("=") for item in arguments.reset.split()]
+        job.append("reset: {" + ", ".join(f"{name}: {value}" for name, value in levels) + "}")
+        job.append(f"reset_cycles: {arguments.reset_cycles}")
     # With several clocks the guard against pulses and crossings cannot hold, so
     # the crossings are left to the constraints and the formal proofs.
     if len(clocks) > 1:

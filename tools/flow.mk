@@ -95,7 +95,8 @@ define pnr_recipe
 	  SYNTH_NETLIST_FILES=$(PNR_RESULTS)/1_2_yosys.v \
 	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
 	  $(PNR_TARGET) > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
-	$(PYTHON) syn/layout_report.py $(abspath $(PNR_DIR)) | tee $(PNR_DIR)/report.txt
+	status=0; $(PYTHON) syn/layout_report.py $(abspath $(PNR_DIR)) > $(PNR_DIR)/report.txt || status=1; \
+	  cat $(PNR_DIR)/report.txt; exit $$status
 endef
 
 # Equivalence: every unit, then the full block, synthesized again with its inner stages
@@ -106,6 +107,8 @@ EQ_BUDGET       ?= 1800
 EQ_BLOCK_BUDGET ?= 2400
 EQ_THREADS      ?= 2
 EQ_BLOCK        ?= 1
+# Without a named reset the block's registers found no relation in the budget
+EQ_BLOCK_RESET  ?= rst_core_n=0 rst_sample_n=0
 
 unit_lists = rtl/common/kap_common_macros.f $(UNIT_LISTS_$(call unit_folder,$(1))) \
 	  rtl/$(call unit_folder,$(1))/kap_$(call unit_folder,$(1)).f
@@ -114,7 +117,7 @@ eq_unit = $(PYTHON) tools/eqcheck_unit.py --work $(EQ_DIR)/$(call unit_top,$(1))
 	  --budget $(EQ_BUDGET) --threads $(EQ_THREADS) || status=1;
 eq_block = $(PYTHON) tools/eqcheck_unit.py --work $(EQ_DIR)/kap_bbp --top kap_bbp \
 	  --sdc syn/kap_bbp.sdc --lists '$(SYNTH_LISTS)' --keep '$(SYNTH_KEEP)' \
-	  --budget $(EQ_BLOCK_BUDGET) --threads $(EQ_THREADS) || status=1;
+	  --reset '$(EQ_BLOCK_RESET)' --budget $(EQ_BLOCK_BUDGET) --threads $(EQ_THREADS) || status=1;
 
 define eqcheck_recipe
 	mkdir -p $(EQ_DIR)
