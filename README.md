@@ -37,6 +37,11 @@ Firmware configures it over AXI4-Lite and receives measurements on a 64-bit AXI4
 - Hardware DLL, FLL-assisted Costas PLL, lock detectors, C/N0 and bit synchronization.
 - Sample FIFO overflow counted and flagged per channel, with an era counter for gaps of
   unknown length.
+- FFT acquisition beside tracking: a 10 ms snapshot ring at 2,048 samples per ms,
+  forward and inverse radix-2^2 engines with one frame every 2,048 cycles, up to 32
+  codes by 29 Doppler bins with non-coherent sums, a peak-to-second-peak ratio test, a
+  code-stripped 256-point fine-frequency stage, a 4-entry request queue with ABORT and a
+  32-entry result queue. A result can start a channel through hardware handoff.
 - Build options `HAS_GLONASS` and `HAS_FINE_FREQ`; three shipped builds.
 
 The interface specification is `doc/interface.rst`, the architecture is explained in
@@ -46,72 +51,108 @@ tests that cover them. Software sees the registers through `sw/kap_regs.h`.
 ## Using it
 
 ```
-make lint    # Verilator -Wall and slang on the three builds
-make test    # unit and top-level tests on the simulator, then under Verilator
-make elab    # synthesis reads the design: no latch, loop, undriven or multiply driven net
-make synth   # ASAP7 synthesis at the slow corner, report in build/synth/
-make formal  # proofs of the FIFOs and the commit scheduler's pending-flag protocol
-make mutants # deliberate one-line faults on copies, each run against its test
+make lint          # Verilator -Wall and slang on the three builds
+make test          # unit and top-level tests on the simulator, a few runs under Verilator
+make elab          # synthesis reads the design: no latch, loop, undriven or multiply driven net
+make formal        # proofs of the FIFOs and the commit scheduler's pending-flag protocol
+make mutants       # deliberate one-line faults on copies, and one fault per bound checker
+make coverage      # every unit and top-level run under Verilator, line, branch and cover points
+make synth         # ASAP7 synthesis at the slow corner, full block and every unit alone
+make synth-builds  # the same for the two reduced builds
+make pnr           # place and route of the full block under the stock ASAP7 flow
+make eqcheck       # equivalence of each synthesized unit to its RTL
+make gate-sim      # the synthesized netlist in the simulator from an unknown state
 ```
 
-`make test` is the test command that CI runs (`.ci/run`). The commands of the
-simulator, synthesis and the other tools are kept in `tools/` (see `tools/README.rst`).
+`make test` is the test command. CI (`.ci/run`) runs `make lint`, `make test`, `make elab`,
+`make formal` and `make mutants` on a clean clone. It does not run `make coverage`,
+`make synth`, `make synth-builds`, `make pnr`, `make eqcheck` or `make gate-sim`, each of
+which takes longer than a CI run allows or needs the layout platform. The commands of the
+simulator, synthesis, the router and the equivalence checker are kept in `tools/` (see
+`tools/README.rst`).
 
 ## Measured results
 
 Each figure below was measured by the make target named beside it, on the default build
-unless the test list says otherwise. Targets are the requirements' figures.
+unless the test list says otherwise. Targets are the requirements' figures. The
+closed-loop and acquisition runs use sample rates inside the specified 10 to 32 MSPS
+unless the row says otherwise.
 
 | item | measured | target | measured by |
 |---|---|---|---|
 | 64 channels at 32 MSPS, 400 MHz core | SAMPLE_DROPS 0, every record bit-exact to the model | no dropped samples | `make test` (all_channels_32msps) |
 | correlator pass | 64 cycles per block at 64 channels | 72 of 100 cycles | `make test` (corr_unit checker) |
-| reconfiguration landing | within one code epoch, latest 9,285 samples after the response in a 10,000-sample epoch; 132 records of other channels identical | one epoch, zero disturbance | `make test` (reconfig_zero_disturbance) |
+| reconfiguration landing, 8 channels at 16 MSPS | latest 9,285 samples after the response in a 10,000-sample epoch; 132 records of other channels identical | one epoch, zero disturbance | `make test` (reconfig_zero_disturbance) |
+| reconfiguration landing, 64 channels in closed loop at 32 MSPS | latest 31,644 samples after the response in a 32,000-sample epoch; 1,979 records of the 60 other channels identical | one epoch, zero disturbance | `make test` (reconfig_zero_disturbance_32msps) |
 | commit response | at most 216 cycles | 256 cycles | `make test` (loop_unit) |
-| loop processor | records at most 216 cycles apart with 64 channels dumping in one pass | 300 cycles per dump | `make test` (loop_budget_64) |
-| closed loop at 45 dB-Hz | carrier lock at dump 96, bit sync at dump 219, C/N0 44.3 dB-Hz | lock, bit sync, C/N0 within 1 dB | `make test` (loop_pull_in) |
-| cold search, 32 codes x 29 bins x 4 ms | 7,781,929 cycles from the request with the ring valid; capture 4,000,000 cycles beside it | 9,000,000 cycles | `make test` (acq_cold_search) |
-| detection at 42 dB-Hz, 64 trials with random code phase and Doppler, default search (29 bins, 4 ms, threshold 0x1CD), sampled at 4.096 MSPS to keep each capture short | 59 of 64 detected, fine frequency within 50 Hz in 59 of 64 (worst 14.3 Hz) | 0.9 and 90 % | `make test` (acq_detection_42dbhz) |
-| noise-only trials, same settings | 0 of 64 declared present | at most 2 of 64 | `make test` (acq_false_alarm) |
-| handoff from an acquisition result | 0.11 chip off at the start, carrier lock at dump 64 | lock after handoff | `make test` (acq_handoff) |
-| FFT against floating point | lowest SQNR 79 dB, both sizes and directions | 50 dB | `make test` (fft_unit) |
-| synthesis, full block, ASAP7 slow corner | 227,911 cells (176 RAM macros), 90,486 um2; clk_core worst slack -71 ps in the netlist timing (2 loop, 6 sequencer and 1 correlator endpoints), met by 30 ps in the layout estimate; clk_sample +18.5 ns | 400 MHz core, 32 MHz sample | `make synth` |
+| loop processor | records at most 217 cycles apart (214.0 on average) with 64 channels dumping in one pass | 300 cycles per dump | `make test` (loop_budget_64) |
+| closed loop, GPS at 10 MSPS and 45 dB-Hz, handoff 198 Hz and 0.47 chip off | carrier lock at dump 448, bit sync at dump 760, 4 navigation bits right, C/N0 44.39 dB-Hz | lock, bit sync, C/N0 within 1 dB | `make test` (gps_pull_in_45dbhz) |
+| closed loop, GPS at 10 MSPS and 42 dB-Hz, handoff 158 Hz and 0.42 chip off | carrier lock at dump 416, bit sync at dump 840, 4 navigation bits right, C/N0 41.59 dB-Hz | lock, bit sync, C/N0 within 1 dB | `make test` (gps_pull_in_42dbhz) |
+| retune of two locked GPS channels at 10 MSPS | 3 retunes, lock and bit sync kept, 5 navigation bits per channel, none wrong | lock, bit sync and bits continuous | `make test` (gps_retune_locked) |
+| closed loop, GLONASS at 10 MSPS and 45 dB-Hz, handoff 97 Hz off | carrier lock at dump 288, bit sync at dump 520, 4 navigation bits right, C/N0 44.54 dB-Hz | lock, bit sync, C/N0 within 1 dB | `make test` (glonass_pull_in_10msps) |
+| handoff from an acquisition result | 0.112 chip off at the start, code lock at dump 32, carrier lock at dump 64 | lock after handoff | `make test` (acq_handoff) |
+| cold search, 32 codes x 29 bins x 4 ms | 7,783,786 cycles from the request with the ring valid; capture 4,000,000 cycles beside it | 9,000,000 cycles | `make test` (acq_cold_search) |
+| detection at 42 dB-Hz, 64 trials at 16 MSPS with random code phase, code Doppler and carrier Doppler, default search (29 bins of 500 Hz, 4 ms, threshold 0x1CD) | 56 of 64 detected (0.875), fine frequency within 50 Hz in 56 of 64 (worst 20.5 Hz) | 0.9 and 90 % | `make test` (acq_detection_42dbhz, epidote) |
+| detection spot checks, 16 trials each, same settings | 16 of 16 at 10 MSPS (worst fine error 18.5 Hz), 15 of 16 at 32 MSPS (worst 10.9 Hz) | 0.9 and 90 % | `make test` (acq_detection_42dbhz, spinel and zircon) |
+| noise-only trials, 16 MSPS, same settings | 1 of 64 declared present | at most 2 of 64 | `make test` (acq_false_alarm) |
+| data-bit flip inside the fine window | fine error -8.12 Hz, the model's figure | within one 15.625 Hz step | `make test` (acq_bitflip_fine) |
+| ABORT | ACQ_DONE 7 cycles after an abort in a ring wait, 9 and 3,549 cycles in a wait for result-queue room, 6,020 cycles in mid-search | 10 cycles with no frame in the engines, 10,000 in every case | `make test` (acq_abort_ring_wait, acq_abort_waiting, acq_abort_queued) |
+| FFT against floating point | lowest SQNR 80.4 dB, both sizes and directions | 50 dB | `make test` (fft_unit) |
+| synthesis, full block, ASAP7 slow corner | 233,869 cells (176 RAM macros), 91,282 um2; clk_core worst slack +66.3 ps in the netlist timing, met by 25 ps in the layout estimate; clk_sample +712 ps against the 2,500 ps bound of the FIFO crossing | 400 MHz core, 32 MHz sample | `make synth` |
+| synthesis, every unit alone | clk_core worst slack: kap_sp +0.5 ps, kap_cgen +320.4, kap_corr +358.1, kap_loop +7.9, kap_host +63.2, kap_fft +394.1, kap_acqfe +126.7, kap_acqseq +99.9 | slack >= 0 | `make synth` |
+| synthesis, reduced builds | clk_core +55.6 ps without GLONASS, +75.1 ps without the fine stage | slack >= 0 | `make synth-builds` |
+| layout, full block at 400 MHz, ASAP7, second attempt | 485 x 485 um die, 42 % utilization, 233,869-cell netlist with 176 macros, every net routed; 269 router violations after detailed route (14,939 in the first attempt); after global route worst setup +379 ps at WC and hold +3.9 ps at BC; no final reports (see known issues) | 0 violations, setup >= 0 at WC, hold >= 0 at BC | `make pnr` |
+| equivalence of the synthesized netlists to the RTL | all eight units equivalent (exit 0), the full block equivalent from its named resets (exit 0, 880 s) | every unit | `make eqcheck` |
+| synthesized netlist from an unknown state | every control output known for 400 core cycles after reset | all known | `make gate-sim` |
+| mutants | 42 deliberate test bugs: 37 killed, 4 proved equivalent by eqy (each proof fails on its control fault), 1 waived; 31 of 31 checker faults fire their checker | every row killed or proved, at most 2 waived | `make mutants` |
 
 ## Known issues
 
-Each line is a failing test, a missed target, a check not yet in CI or a feature not
-yet built, with its reason.
+Each line is a failing test, a missed target, a check not yet in CI or a step not yet
+done, with its reason.
 
-- `acq_abort_waiting` fails and is listed as known in the regression: an ABORT written
-  while the sequencer waits for result-queue space still lets the pending result into the
-  queue and leaves a status bit set, where the interface specification says the wait ends
-  at once with no result entry (second review, SR-4). The abort in mid-search with a
-  search queued (`acq_abort_queued`) passes.
-- 400 MHz is missed by 71 ps in the netlist timing of `make synth` (two loop-processor
-  endpoints on the shared step adder, six in the sequencer's fine stage and conjugate
-  multiply, one in the correlator's phase step), after two rounds of RTL fixes per unit.
-  The layout estimate of the same run meets the clock by 30 ps. No place and route was run
-  (`make pnr` does not exist yet), so the figure is from synthesis only, and eqcheck was
-  not run.
-- Mutants: the table holds the first draw of 30 rows over the tracking-path units. CI runs
-  the shares of `common`, `cgen` and `fft`, all killed. In the other shares M011 (loop),
-  M017 and M020 (corr) and M030 (sp) survive their unit test and are not yet proved
-  equivalent or given a new test, and M009, M022 and M023 (host) have no recorded verdict
-  (M009 hangs its test past the wall-clock limit, which is no kill). The acquisition
-  units' share is not drawn yet, because their unit test runs through a script that the
-  mutant runner does not take.
-- Coverage is not measured in CI. The Verilator runs in `make test` build the testbench
-  with coverage on, but the merge and the 90 % line and branch check over the full
-  Verilator list (`dv/tests/cases/verilator.list`, seven builds) take longer than a CI run
-  and were not run.
-- The formal proofs (`make formal`) cover the two FIFOs and the commit scheduler. Their
-  properties are also written as concurrent SVA, but those checkers are not yet bound in
-  the simulation file lists, so they do not run in the simulator.
-- The detection and false-alarm trials run at 4.096 MSPS rather than the default 16 MSPS,
-  to keep each 10 ms capture short; the 16 MSPS front end is checked bit-exactly by
-  `acq_front_snapshot`, but the detection figure at 16 MSPS was not measured.
-- Under Verilator with a random initial state, the host checker's counter-saturation
-  property fires at the first clock edge in `acq_code_table_in_use` (a first-edge
-  artifact like the reset-quiet checks had); that run is not in the CI list.
-- Only a few Verilator runs are in `make test` (`dv/tests/cases/verilator_ci.list`), one
-  8-channel build, because a build of the top-level testbench takes about five minutes.
+- The detection target is missed at 16 MSPS: `acq_detection_42dbhz` (seed epidote)
+  detects 56 of 64 trials at 42 dB-Hz, and fine frequency is within 50 Hz in 56 of 64,
+  where 0.9 and 90 % are required. Every snapshot and result matches the reference model,
+  so this is the search's own sensitivity at 4 ms and 500 Hz bins, not a mismatch. The
+  misses sit near a bin edge or at a quarter-chip code offset. The run is listed as known
+  in the regression. The false-alarm target is met (1 of 64).
+- `gps_pull_in_bin_edge` fails and is listed as known. From a handoff 235 to 250 Hz off
+  (the edge of a 500 Hz bin, as a search without the fine stage can hand over), the
+  interface specification's typical loop parameters at 10 MSPS do not hold the narrow
+  FLL inside its 250 Hz range, and the carrier runs off to 280 Hz. Model and design agree
+  record for record. Starts up to 200 Hz off lock, and the fine stage hands over within
+  50 Hz.
+- `make pnr` misses its target after two attempts. The best run ends detailed route with
+  269 violations, nearly all on M5, V4 and V5 at the pin columns of the
+  fakeregfile_128x64 macros, where the router reports more nets than tracks (the first
+  attempt had 14,939, mostly M4 spacing at the same pins, which the pin-edge alignment
+  removed). Extraction then stops at 32 places where two nets touch, so the flow writes
+  no final reports, and the setup and hold figures are from global route. The next step
+  is wider channels at the register-file pin edges.
+- The full-block equivalence proof passes only with its resets named, so it holds from
+  the end of reset. With two clocks the checker does not look at glitches or crossings
+  in kap_sp or the block. The gate-level run of `one_channel` on a 4-channel netlist in
+  `make gate-sim` timed out after 3,600 s on a loaded machine and was not judged.
+- `make coverage` has not completed a full run. An interrupted run of 19 top-level runs
+  under Verilator (no unit runs) measured 99.1 % of lines and 97.3 % of branches, every
+  unit at 95.5 % or more, and hit all 24 cover points of the requirements' corner cases.
+  Nine cover points of the cgen, corr and loop checkers were not hit in that run, which
+  had no unit runs. The Verilator build of the top-level testbench took 23 minutes at
+  three jobs on a loaded machine, so the five-minute build is not shown.
+- Mutant M033 (the fine stage's dump-valid reset value) is waived: it only acts if the
+  fine stage starts within three cycles of reset, which the sequencer cannot do, and its
+  equivalence proof did not finish. M032's proof masks the capture's data outputs while
+  their valid is low, which relies on the ring ignoring data without valid.
+- Three acquisition tests (`acq_result_queue_full`, `acq_request_queue_full`,
+  `acq_code_table_in_use`) and three closed-loop runs (`loop_pull_in`, `retune_locked`,
+  `loop_budget_64`) still run at 4.096 or 5 MSPS, outside the specified range, as the
+  regression list says. Their checks do not depend on the sample rate.
+- No checker asserts that no result is pushed while an abort is in progress. The tests
+  check it at the ports.
+- The crossing constraints use `set_max_delay -ignore_clock_latency`, because neither
+  timer takes `-datapath_only`.
+- kap_loop built alone keeps 12 endpoints within 50 ps of the clock (worst +7.9 ps), and
+  kap_sp alone +0.5 ps. Both meet the clock, with little margin for layout.
+- Release 1.0 is not marked: the layout does not yet pass `make pnr`. The BUILD register
+  still reads version 0x0001.
