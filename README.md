@@ -98,10 +98,10 @@ unless the row says otherwise.
 | data-bit flip inside the fine window | fine error -8.12 Hz, the model's figure | within one 15.625 Hz step | `make test` (acq_bitflip_fine) |
 | ABORT | ACQ_DONE 7 cycles after an abort in a ring wait, 9 and 3,549 cycles in a wait for result-queue room, 6,020 cycles in mid-search | 10 cycles with no frame in the engines, 10,000 in every case | `make test` (acq_abort_ring_wait, acq_abort_waiting, acq_abort_queued) |
 | FFT against floating point | lowest SQNR 80.4 dB, both sizes and directions | 50 dB | `make test` (fft_unit) |
-| synthesis, full block, ASAP7 slow corner | 233,869 cells (176 RAM macros), 91,282 um2; clk_core worst slack +66.3 ps in the netlist timing, met by 25 ps in the layout estimate; clk_sample +712 ps against the 2,500 ps bound of the FIFO crossing | 400 MHz core, 32 MHz sample | `make synth` |
+| synthesis, full block, ASAP7 slow corner | 233,797 cells (176 RAM macros), 91,284 um2; clk_core worst slack +12.9 ps in the netlist timing (front-end capture), met by 102 ps in the layout estimate; clk_sample +761 ps against the 2,500 ps bound of the FIFO crossing | 400 MHz core, 32 MHz sample | `make synth` |
 | synthesis, every unit alone | clk_core worst slack: kap_sp +0.5 ps, kap_cgen +320.4, kap_corr +358.1, kap_loop +7.9, kap_host +63.2, kap_fft +394.1, kap_acqfe +126.7, kap_acqseq +99.9 | slack >= 0 | `make synth` |
 | synthesis, reduced builds | clk_core +55.6 ps without GLONASS, +75.1 ps without the fine stage | slack >= 0 | `make synth-builds` |
-| layout, full block at 400 MHz, ASAP7, second attempt | 485 x 485 um die, 42 % utilization, 233,869-cell netlist with 176 macros, every net routed; 269 router violations after detailed route (14,939 in the first attempt); after global route worst setup +379 ps at WC and hold +3.9 ps at BC; no final reports (see known issues) | 0 violations, setup >= 0 at WC, hold >= 0 at BC | `make pnr` |
+| layout, full block at 400 MHz, ASAP7, second attempt | 485 x 485 um die, 42 % utilization, a 233,869-cell netlist with 176 macros from the RTL before the last measurement-stream change, every net routed; 269 router violations after detailed route (14,939 in the first attempt); after global route worst setup +379 ps at WC and hold +3.9 ps at BC; no final reports (see known issues) | 0 violations, setup >= 0 at WC, hold >= 0 at BC | `make pnr` |
 | equivalence of the synthesized netlists to the RTL | all eight units equivalent (exit 0), the full block equivalent from its named resets (exit 0, 880 s) | every unit | `make eqcheck` |
 | synthesized netlist from an unknown state | every control output known for 400 core cycles after reset | all known | `make gate-sim` |
 | mutants | 42 deliberate test bugs: 37 killed, 4 proved equivalent by eqy (each proof fails on its control fault), 1 waived; 31 of 31 checker faults fire their checker | every row killed or proved, at most 2 waived | `make mutants` |
