@@ -102,7 +102,7 @@ unless the row says otherwise.
 | synthesis, every unit alone | clk_core worst slack: kap_sp +0.5 ps, kap_cgen +320.4, kap_corr +358.1, kap_loop +7.9, kap_host +63.2, kap_fft +394.1, kap_acqfe +126.7, kap_acqseq +99.9 | slack >= 0 | `make synth` |
 | synthesis, reduced builds | clk_core +55.6 ps without GLONASS, +75.1 ps without the fine stage | slack >= 0 | `make synth-builds` |
 | layout, full block at 400 MHz, ASAP7, second attempt | 485 x 485 um die, 42 % utilization, a 233,869-cell netlist with 176 macros from the RTL before the last measurement-stream change, every net routed; 269 router violations after detailed route (14,939 in the first attempt); after global route worst setup +379 ps at WC and hold +3.9 ps at BC; no final reports (see known issues) | 0 violations, setup >= 0 at WC, hold >= 0 at BC | `make pnr` |
-| equivalence of the synthesized netlists to the RTL | all eight units equivalent (exit 0), the full block equivalent from its named resets (exit 0, 880 s) | every unit | `make eqcheck` |
+| equivalence of the synthesized netlists to the RTL | all eight units equivalent (exit 0), the full block equivalent from its named resets (exit 0, 429 s on the final RTL) | every unit | `make eqcheck` |
 | synthesized netlist from an unknown state | every control output known for 400 core cycles after reset | all known | `make gate-sim` |
 | mutants | 42 deliberate test bugs: 37 killed, 4 proved equivalent by eqy (each proof fails on its control fault), 1 waived; 31 of 31 checker faults fire their checker | every row killed or proved, at most 2 waived | `make mutants` |
 
