@@ -51,7 +51,7 @@
 #define REG_ACQ_LAST 0x3FFFu
 
 #define KAP_ID_VALUE 0x4B415042u
-#define KAP_VERSION 0x0001u
+#define KAP_VERSION 0x0100u
 #define IRQ_BITS 11
 #define IRQ_SAMPLE_OVERFLOW 0
 #define IRQ_DUMP_DROP 1

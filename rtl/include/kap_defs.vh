@@ -192,7 +192,7 @@ localparam [15:0] REG_ACQ_BASE = 16'h3000;
 localparam [15:0] REG_ACQ_END = 16'h3FFF;
 
 localparam [31:0] KAP_ID_VALUE = 32'h4B41_5042;
-localparam [15:0] KAP_VERSION = 16'h0001;
+localparam [15:0] KAP_VERSION = 16'h0100;
 
 // STG_CODE_CHIP fields
 localparam STG_JUMP_BIT = 31;
