@@ -738,6 +738,24 @@ every shift. A typical set adds
 EST_LOG = 5, PLD_LOG = 2, CARR_ON = 13 (0.81), CARR_OFF = 10 (0.63), AID_RATIO = 43,577
 (1.023 MHz / 1575.42 MHz), CODE_ON = 30 and BS_K = 8.
 
+Pulling in from a bin edge. A search without the fine stage can hand a channel over up
+to 250 Hz off, half of a 500 Hz bin. That is the edge of the narrow FLL discriminator's
+range, and with the typical set alone the carrier then runs off. For such a start,
+firmware starts the channel with the typical set except for FLL_WIDE = 1 and an FLL_KF
+two above the typical shift (12 at 16 MSPS, 13 at 10 MSPS). The four-quadrant
+discriminator has a 500 Hz range, so the error stays well inside it, and the faster FLL
+shortens the time to carrier lock. Once carrier lock has held over two estimator
+periods (the record 2^EST_LOG dumps after the first record with carrier lock still
+reports it), firmware retunes the channel to the typical set. A lock at the end of the
+first period can be false while the FLL is still pulling in, and a retune to the narrow
+set at that point can lose the carrier again. The retune keeps the loop state, so only
+the gains change. We do not keep the wide set after lock, because every data bit
+transition throws the wide discriminator by half a cycle, which at FLL_KF = 13 moves
+the carrier word by about 9.5 Hz at 10 MSPS. For example, a GPS channel at 10 MSPS and
+42 dB-Hz handed over 248 Hz and 0.32 chip off reports carrier lock at dump 192, runs
+under the typical set from dump 226 and reaches bit sync at dump 420, with a C/N0 of
+42.10 dB-Hz (``make test``, gps_pull_in_bin_edge_wide).
+
 Channel state
 ~~~~~~~~~~~~~
 
@@ -868,7 +886,8 @@ steps left it.
    The narrow form folds ``dot`` into the right half-plane, so a data bit flip between
    the two dumps does not throw the FLL by half a cycle. Its range is a quarter cycle per
    epoch (250 Hz for a 1 ms period). The wide form doubles the range and is meant for
-   signals without data.
+   signals without data, and for the pull-in from a bin edge described under Loop
+   parameters.
 
 5. DLL discriminator: ``mE = MAG(EI, EQ)``, ``mL = MAG(LI, LQ)``,
    ``q = DIV(|mE - mL|, mE + mL)``, and ``dq = q >>> 1`` if ``mE >= mL``, else

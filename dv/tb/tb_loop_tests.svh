@@ -523,9 +523,140 @@ task automatic test_loop_pull_in();
 endtask
 
 // GPS at 10 MSPS with the typical set, from what a search in 500 Hz bins hands over.
-// Without the fine stage the error can reach the bin edge at 250 Hz.
+// Without the fine stage the error can reach the bin edge at 250 Hz, where the
+// typical set alone loses the carrier; a start there takes the bin-edge procedure
+// of test_gps_pull_in_bin_edge_wide.
 task automatic test_gps_pull_in(input real cn0_db, input int min_hz, input int max_hz);
   pull_in_run(10.0, 1'b0, cn0_db, loop_typical(10000.0, 1'b0), min_hz, max_hz, 30, 1.20);
+endtask
+
+// Pull-in from a bin edge: the wide FLL with a faster FLL shift, then a retune to
+// the typical set once carrier lock has held over two estimator periods
+localparam int BIN_EDGE_FLL_STEP = 2;
+
+function automatic loop_set_t loop_bin_edge(input real samples_per_epoch);
+  loop_set_t s = loop_typical(samples_per_epoch, 1'b0);
+  s.fll_kf   = s.fll_kf + BIN_EDGE_FLL_STEP;
+  s.fll_wide = 1;
+  return s;
+endfunction
+
+task automatic test_gps_pull_in_bin_edge_wide(input real cn0_db);
+  real sample_mhz = 10.0;
+  real limit_s = 1.20;
+  loop_set_t pull = loop_bin_edge(10000.0);
+  loop_set_t narrow = loop_typical(10000.0, 1'b0);
+  longint period;
+  real sign;
+  real freq_error;
+  real chip_error;
+  int sat;
+  longint t_start;
+  int unsigned value;
+  int unsigned status;
+  int scanned = 0;
+  int seen = 0;
+  int lock_from = -1;
+  int locked = -1;
+  int retune_seq = -1;
+  int landed = -1;
+  longint retune_count = -1;
+  int index[$];
+
+  loop_setup(sample_mhz, sample_mhz / 4.0, limit_s * 1000.0 + 40.0);
+  begin
+    real doppler = real'(int'(host.rand_below(8001)) - 4000);
+    real phase = real'(host.rand_below(102300)) / 100.0;
+    sat = kap_dpi_if_add_gps(1 + int'(host.rand_below(32)), doppler, phase, cn0_db, 1);
+  end
+  period = period_samples(sat);
+  bring_up();
+
+  sign = host.rand_below(2) ? 1.0 : -1.0;
+  freq_error = sign * real'(235 + int'(host.rand_below(16)));
+  sign = host.rand_below(2) ? 1.0 : -1.0;
+  chip_error = sign * real'(30 + int'(host.rand_below(20))) / 100.0;
+  t_start = host.now_count() + 3000;
+  start_tracking(0, sat, t_start, loop_word(pull), freq_error, chip_error, 1'b1);
+  host.note($sformatf("start from a handoff %.0f Hz and %.2f chips off", freq_error, chip_error));
+
+  // Retune to the typical set. A lock reported at the end of the first estimator
+  // period can be false while the FLL is still pulling in, so we wait until the
+  // next period end confirms it.
+  while (locked < 0 && host.now_count() < t_start + longint'(limit_s * loop_fs)) begin
+    host.wait_samples(period / 2);
+    for (int k = scanned; k < records.size() && locked < 0; k++) begin
+      if (rec_channel(records[k][0]) != 0) continue;
+      if (!records[k][0][45]) lock_from = -1;
+      else if (lock_from < 0) lock_from = seen;
+      if (lock_from >= 0 && seen - lock_from >= (1 << pull.est_log)) locked = seen;
+      seen++;
+    end
+    scanned = records.size();
+  end
+  if (locked < 0) begin
+    fail("bin edge: no carrier lock held over two estimator periods");
+  end else begin
+    host.stage_loop(loop_word(narrow));
+    host.commit_expect(0, KIND_RETUNE, RESP_OKAY, "retune to the typical set");
+    retune_count = host.now_count();
+    host.read_reg(ch_status_addr(0), status);
+    retune_seq = int'(status[23:16]);
+  end
+
+  wait_bit_sync(0, sat, 4, t_start + longint'(limit_s * loop_fs));
+  quiesce();
+  drain_stream();
+  check_tracking(0, sat, cn0_db, 4, "bin edge");
+
+  // The retune lands at the first epoch after its response, and the channel keeps
+  // carrier lock from there on under the typical set
+  channel_records(0, 0, records.size(), index);
+  foreach (index[n]) begin
+    rec_view_t v = view(records[index[n]]);
+    if (landed < 0 && retune_seq >= 0 && v.seq == retune_seq) landed = n;
+  end
+  if (retune_seq >= 0 && landed <= 0) begin
+    fail("bin edge: the retune never landed");
+  end else if (retune_seq >= 0) begin
+    rec_view_t closing = view(records[index[landed-1]]);
+    longint bound = (retune_count - 1) & ~64'd7;
+    for (int n = 0; n < landed - 1; n++) begin
+      rec_view_t v = view(records[index[n]]);
+      if (v.epoch_sample >= bound) begin
+        fail($sformatf(
+             "bin edge: retune answered at sample %0d landed at epoch %0d, not %0d",
+             retune_count,
+             closing.epoch_sample,
+             v.epoch_sample
+             ));
+        break;
+      end
+    end
+    for (int n = landed; n < index.size(); n++) begin
+      rec_view_t v = view(records[index[n]]);
+      if (!v.carr_lock) begin
+        fail($sformatf("bin edge: carrier lock lost at dump %0d after the retune", n));
+        break;
+      end
+    end
+  end
+  host.read_reg(REG_IRQ_STATUS, value);
+  if (!value[IRQ_LOCK_CHANGE]) fail("LOCK_CHANGE not raised by the lock");
+  if (value[IRQ_LOOP_LATE]) fail("LOOP_LATE raised in closed loop");
+  result_detail = {
+    result_detail,
+    $sformatf(
+        "; GPS at %.2f MSPS from %.0f Hz and %.2f chips off, wide FLL_KF %0d, retune after dump %0d landed at dump %0d",
+        sample_mhz,
+        freq_error,
+        chip_error,
+        pull.fll_kf,
+        locked,
+        landed
+    )
+  };
+  finish_test();
 endtask
 
 task automatic test_glonass_pull_in_10msps();
@@ -1163,7 +1294,7 @@ function automatic bit is_loop_test(input string name);
     "loop_pull_in", "retune_locked", "reconfig_zero_disturbance": return 1'b1;
     "loop_late_closed", "loop_budget_64", "core_reset_closed": return 1'b1;
     "gps_pull_in_45dbhz", "gps_pull_in_42dbhz", "gps_pull_in_bin_edge": return 1'b1;
-    "gps_retune_locked": return 1'b1;
+    "gps_pull_in_bin_edge_wide", "gps_retune_locked": return 1'b1;
     "glonass_pull_in_10msps", "reconfig_zero_disturbance_32msps": return 1'b1;
     default: return 1'b0;
   endcase
@@ -1176,6 +1307,7 @@ task automatic run_loop_test(input string name);
     "gps_pull_in_45dbhz": test_gps_pull_in(45.0, 100, 200);
     "gps_pull_in_42dbhz": test_gps_pull_in(42.0, 100, 200);
     "gps_pull_in_bin_edge": test_gps_pull_in(45.0, 235, 250);
+    "gps_pull_in_bin_edge_wide": test_gps_pull_in_bin_edge_wide(42.0);
     "gps_retune_locked": test_gps_retune_locked();
     "glonass_pull_in_10msps": test_glonass_pull_in_10msps();
     "reconfig_zero_disturbance": zd_run(10.0, 8);
