@@ -11,23 +11,23 @@ module kap_acqfe_capture_chk (
     input logic load
 );
 
-  // Checks start once the reset has been seen asserted, because a reset from a
-  // synchronizer can start high in a run from a random state. The flag reaches
-  // the checks through a flop, so that no check runs at the edge that takes the
-  // reset, where Verilator reads the disable condition after the edge.
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
-  logic settled = 1'b0;
+  // Checks wait for the reset
+  logic reset_seen;
   logic check_n;
+
+  kap_reset_seen u_reset_seen (
+      .clk(clk_core),
+      .rst_n(rst_core_n),
+      .reset_seen(reset_seen),
+      .check_n(check_n)
+  );
+
+  // The reset check waits one more edge, because the flops take the reset at the
+  // first edge and show their reset value from the second
+  logic settled = 1'b0;
   int unsigned waiting;
 
-  // Flops take the reset at the first edge, so the reset value is seen from
-  // the second
-  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
-  always @(posedge clk_core) checking <= reset_seen;
-
   always @(posedge clk_core) settled <= reset_seen;
-  assign check_n = rst_core_n && checking;
 
   always_ff @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) waiting <= 0;
@@ -76,14 +76,14 @@ module kap_acqfe_ring_chk (
   localparam logic [29:0] POWER_MAX = 30'd671088640;
 
   // Checks wait for the reset
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
   logic check_n;
 
-  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
-
-  always @(posedge clk_core) checking <= reset_seen;
-  assign check_n = rst_core_n && checking;
+  kap_reset_seen u_reset_seen (
+      .clk(clk_core),
+      .rst_n(rst_core_n),
+      .reset_seen(),
+      .check_n(check_n)
+  );
 
   a_no_write_frozen :
   assert property (@(posedge clk_core) disable iff (!check_n) frozen |-> !ring_wr_en)
@@ -152,14 +152,14 @@ module kap_acqfe_reader_chk (
   `include "kap_acq.vh"
 
   // Checks wait for the reset
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
   logic check_n;
 
-  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
-
-  always @(posedge clk_core) checking <= reset_seen;
-  assign check_n = rst_core_n && checking;
+  kap_reset_seen u_reset_seen (
+      .clk(clk_core),
+      .rst_n(rst_core_n),
+      .reset_seen(),
+      .check_n(check_n)
+  );
 
   a_go_when_ready :
   assert property (@(posedge clk_core) disable iff (!check_n) acq_go |-> acq_ready)
@@ -199,6 +199,8 @@ module kap_acq_ctrl_chk (
     input logic acq_done,
     input logic acq_aborted,
     input logic [1:0] unfinished,
+    input logic acq_res_push,
+    input logic acq_result_idle,
     input logic fft_fwd_in_valid,
     input logic fft_fwd_in_first
 );
@@ -208,17 +210,18 @@ module kap_acq_ctrl_chk (
   localparam int ABORT_LIMIT = 10000;
 
   // Checks wait for the reset
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
   logic check_n;
+
+  kap_reset_seen u_reset_seen (
+      .clk(clk_core),
+      .rst_n(rst_core_n),
+      .reset_seen(),
+      .check_n(check_n)
+  );
+
   int unsigned abort_age;
   logic abort_pending;
   int unsigned in_frame_left;
-
-  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
-
-  always @(posedge clk_core) checking <= reset_seen;
-  assign check_n = rst_core_n && checking;
 
   // Cycles since an abort of a running request
   always_ff @(posedge clk_core or negedge rst_core_n) begin
@@ -285,6 +288,16 @@ module kap_acq_ctrl_chk (
   assert property (@(posedge clk_core) disable iff (!check_n) abort_age < ABORT_LIMIT)
   else $error("ctrl: aborted request not complete after %0d cycles", ABORT_LIMIT);
 
+  // A push in the cycle of the abort stands, but from the next cycle until its
+  // completion the aborted request pushes nothing
+  a_no_result_after_abort :
+  assert property (@(posedge clk_core) disable iff (!check_n) abort_pending |-> !acq_res_push)
+  else $error("ctrl: result pushed for an aborted request");
+
+  c_abort_result_held :
+  cover property (@(posedge clk_core) disable iff (!check_n)
+      acq_abort && acq_busy && !acq_result_idle);
+
 endmodule
 
 // Non-coherent buffers
@@ -309,14 +322,14 @@ module kap_acq_ncoh_chk (
 );
 
   // Checks wait for the reset
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
   logic check_n;
 
-  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
-
-  always @(posedge clk_core) checking <= reset_seen;
-  assign check_n = rst_core_n && checking;
+  kap_reset_seen u_reset_seen (
+      .clk(clk_core),
+      .rst_n(rst_core_n),
+      .reset_seen(),
+      .check_n(check_n)
+  );
 
   // A bin's last frame is being tracked from its first sample to its peak
   logic tracking;
@@ -364,14 +377,14 @@ module kap_acq_result_chk (
 );
 
   // Checks wait for the reset
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
   logic check_n;
 
-  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
-
-  always @(posedge clk_core) checking <= reset_seen;
-  assign check_n = rst_core_n && checking;
+  kap_reset_seen u_reset_seen (
+      .clk(clk_core),
+      .rst_n(rst_core_n),
+      .reset_seen(),
+      .check_n(check_n)
+  );
 
   a_hold_free :
   assert property (@(posedge clk_core) disable iff (!check_n)
@@ -401,14 +414,14 @@ module kap_acq_fine_chk (
 );
 
   // Checks wait for the reset
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
   logic check_n;
 
-  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
-
-  always @(posedge clk_core) checking <= reset_seen;
-  assign check_n = rst_core_n && checking;
+  kap_reset_seen u_reset_seen (
+      .clk(clk_core),
+      .rst_n(rst_core_n),
+      .reset_seen(),
+      .check_n(check_n)
+  );
 
   a_grant_requested :
   assert property (@(posedge clk_core) disable iff (!check_n) acq_rd_gnt |-> acq_rd_req)
@@ -438,15 +451,16 @@ module kap_acq_regs_chk (
 );
 
   // Checks wait for the reset
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
   logic check_n;
+
+  kap_reset_seen u_reset_seen (
+      .clk(clk_core),
+      .rst_n(rst_core_n),
+      .reset_seen(),
+      .check_n(check_n)
+  );
+
   logic outstanding;
-
-  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
-
-  always @(posedge clk_core) checking <= reset_seen;
-  assign check_n = rst_core_n && checking;
 
   always_ff @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) outstanding <= 1'b0;

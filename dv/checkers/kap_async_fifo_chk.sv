@@ -33,25 +33,26 @@ module kap_async_fifo_chk #(
     return bin;
   endfunction
 
-  // Checks start once the reset has been seen asserted, because a reset from a
-  // synchronizer can start high in a run from a random state. The flag reaches
-  // the checks through a flop, so that no check runs at the edge that takes the
-  // reset, where Verilator reads the disable condition after the edge.
-  logic wr_reset_seen = 1'b0;
-  logic wr_checking = 1'b0;
-  logic rd_reset_seen = 1'b0;
-  logic rd_checking = 1'b0;
+  // Checks wait for the reset on each side
+  logic wr_reset_seen;
   logic wr_check_n;
+
+  kap_reset_seen u_wr_reset_seen (
+      .clk(wr_clk),
+      .rst_n(wr_side_rst_n),
+      .reset_seen(wr_reset_seen),
+      .check_n(wr_check_n)
+  );
+
+  logic rd_reset_seen;
   logic rd_check_n;
 
-  always @(posedge wr_clk or negedge wr_side_rst_n) if (!wr_side_rst_n) wr_reset_seen <= 1'b1;
-
-  always @(posedge wr_clk) wr_checking <= wr_reset_seen;
-  always @(posedge rd_clk or negedge rd_rst_n) if (!rd_rst_n) rd_reset_seen <= 1'b1;
-  always @(posedge rd_clk) rd_checking <= rd_reset_seen;
-
-  assign wr_check_n = wr_side_rst_n && wr_checking;
-  assign rd_check_n = rd_rst_n && rd_checking;
+  kap_reset_seen u_rd_reset_seen (
+      .clk(rd_clk),
+      .rst_n(rd_rst_n),
+      .reset_seen(rd_reset_seen),
+      .check_n(rd_check_n)
+  );
 
   // Handshake
   a_no_write_when_full :

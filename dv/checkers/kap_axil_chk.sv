@@ -72,17 +72,16 @@ module kap_axil_chk (
   logic [HOST_DATA_W-1:0] rdata_q;
   logic [HOST_RESP_W-1:0] rresp_q;
 
-  // Checks start once the reset has been seen asserted, because a reset from a
-  // synchronizer can start high in a run from a random state. The flag reaches
-  // the checks through a flop, so that no check runs at the edge that takes the
-  // reset, where Verilator reads the disable condition after the edge.
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
-  wire check_n = rst_n && checking;
+  // Checks wait for the reset
+  logic reset_seen;
+  logic check_n;
 
-  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
-
-  always @(posedge clk) checking <= reset_seen;
+  kap_reset_seen u_reset_seen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_seen(reset_seen),
+      .check_n(check_n)
+  );
 
   assign aw_fire = s_axil_awvalid && s_axil_awready;
   assign w_fire  = s_axil_wvalid && s_axil_wready;
@@ -238,13 +237,15 @@ module kap_host_regs_chk (
   logic meas_full_q;
 
   // Checks wait for the reset
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
-  wire check_n = rst_n && checking;
+  logic reset_seen;
+  logic check_n;
 
-  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
-
-  always @(posedge clk) checking <= reset_seen;
+  kap_reset_seen u_reset_seen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_seen(reset_seen),
+      .check_n(check_n)
+  );
 
   // Outstanding commit. The answer may come in the cycle of the request.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -312,13 +313,15 @@ module kap_host_acq_chk (
   logic acq_open;
 
   // Checks wait for the reset
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
-  wire check_n = rst_n && checking;
+  logic reset_seen;
+  logic check_n;
 
-  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
-
-  always @(posedge clk) checking <= reset_seen;
+  kap_reset_seen u_reset_seen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_seen(reset_seen),
+      .check_n(check_n)
+  );
 
   // Outstanding access. The ack may come in the cycle of the request.
   always_ff @(posedge clk or negedge rst_n) begin

@@ -30,17 +30,16 @@ module kap_axis_chk #(
   logic [HOST_MEAS_BEAT_W-1:0] tdata_q;
   logic tlast_q;
 
-  // Checks start once the reset has been seen asserted, because a reset from a
-  // synchronizer can start high in a run from a random state. The flag reaches
-  // the checks through a flop, so that no check runs at the edge that takes the
-  // reset, where Verilator reads the disable condition after the edge.
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
-  wire check_n = rst_n && checking;
+  // Checks wait for the reset
+  logic reset_seen;
+  logic check_n;
 
-  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
-
-  always @(posedge clk) checking <= reset_seen;
+  kap_reset_seen u_reset_seen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_seen(reset_seen),
+      .check_n(check_n)
+  );
 
   assign fire = tvalid && tready;
 
@@ -128,13 +127,14 @@ module kap_meas_fifo_chk (
   logic taken;
 
   // Checks wait for the reset
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
-  wire check_n = rst_n && checking;
+  logic check_n;
 
-  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
-
-  always @(posedge clk) checking <= reset_seen;
+  kap_reset_seen u_reset_seen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_seen(),
+      .check_n(check_n)
+  );
 
   // Input beat within the record, whether the record is taken, and the beats
   // held, counted apart from the FIFO's own level

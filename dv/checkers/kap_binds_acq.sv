@@ -59,6 +59,8 @@ bind kap_acq_ctrl kap_acq_ctrl_chk u_kap_acq_ctrl_chk (
     .acq_done(acq_done),
     .acq_aborted(acq_aborted),
     .unfinished(unfinished),
+    .acq_res_push(acq_res_push),
+    .acq_result_idle(acq_result_idle),
     .fft_fwd_in_valid(fft_fwd_in_valid),
     .fft_fwd_in_first(fft_fwd_in_first)
 );

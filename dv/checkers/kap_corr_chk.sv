@@ -71,17 +71,16 @@ module kap_corr_chk #(
 
   initial loop_late_allowed = $test$plusargs("KAP_CORR_LOOP_LATE_OK");
 
-  // Checks start once the reset has been seen asserted, because a reset from a
-  // synchronizer can start high in a run from a random state. The flag reaches
-  // the checks through a flop, so that no check runs at the edge that takes the
-  // reset, where Verilator reads the disable condition after the edge.
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
-  wire check_n = rst_core_n && checking;
+  // Checks wait for the reset
+  logic reset_seen;
+  logic check_n;
 
-  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
-
-  always @(posedge clk_core) checking <= reset_seen;
+  kap_reset_seen u_reset_seen (
+      .clk(clk_core),
+      .rst_n(rst_core_n),
+      .reset_seen(reset_seen),
+      .check_n(check_n)
+  );
 
   // Slots issued in the current pass
   always_ff @(posedge clk_core or negedge rst_core_n) begin
@@ -296,13 +295,14 @@ module kap_corr_next_chk #(
   endfunction
 
   // Checks wait for the reset
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
-  wire check_n = rst_core_n && checking;
+  logic check_n;
 
-  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
-
-  always @(posedge clk_core) checking <= reset_seen;
+  kap_reset_seen u_reset_seen (
+      .clk(clk_core),
+      .rst_n(rst_core_n),
+      .reset_seen(),
+      .check_n(check_n)
+  );
 
   a_phase_range :
   assert property (@(posedge clk_core) disable iff (!check_n)

@@ -48,12 +48,15 @@ module kap_cover_chk #(
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
-  // Checks start once the reset has been seen asserted, because a reset from a
-  // synchronizer can start high in a run from a random state.
-  logic reset_seen = 1'b0;
-  wire check_n = rst_core_n && reset_seen;
+  // Checks wait for the reset
+  logic check_n;
 
-  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
+  kap_reset_seen u_reset_seen (
+      .clk(clk_core),
+      .rst_n(rst_core_n),
+      .reset_seen(),
+      .check_n(check_n)
+  );
 
   // Write decoding
   logic aw_held;

@@ -40,17 +40,15 @@ module kap_fft_chk #(
   logic [FFT_IDX_W:0] in_left;
   logic [FFT_IDX_W:0] out_left;
 
-  // Checks start once the reset has been seen asserted, because a reset from a
-  // synchronizer can start high in a run from a random state. The flag reaches
-  // the checks through a flop, so that no check runs at the edge that takes the
-  // reset, where Verilator reads the disable condition after the edge.
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
-  wire check_n = rst_core_n && checking;
+  // Checks wait for the reset
+  logic check_n;
 
-  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
-
-  always @(posedge clk_core) checking <= reset_seen;
+  kap_reset_seen u_reset_seen (
+      .clk(clk_core),
+      .rst_n(rst_core_n),
+      .reset_seen(),
+      .check_n(check_n)
+  );
 
   assign in_start = fft_in_valid && fft_in_first;
   assign in_short = HAS_SHORT && fft_in_short;

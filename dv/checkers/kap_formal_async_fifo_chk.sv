@@ -23,23 +23,24 @@ module kap_formal_async_fifo_chk #(
     input logic             wr_up_sync
 );
 
-  // Checks start once the reset has been seen asserted, because a reset from a
-  // synchronizer can start high in a run from a random state. The flag reaches
-  // the checks through a flop, so that no check runs at the edge that takes the
-  // reset, where Verilator reads the disable condition after the edge.
-  logic wr_reset_seen = 1'b0;
-  logic wr_checking = 1'b0;
-  logic rd_reset_seen = 1'b0;
-  logic rd_checking = 1'b0;
+  // Checks wait for the reset on each side
+  logic wr_check_n;
 
-  always @(posedge wr_clk or negedge wr_side_rst_n) if (!wr_side_rst_n) wr_reset_seen <= 1'b1;
+  kap_reset_seen u_wr_reset_seen (
+      .clk(wr_clk),
+      .rst_n(wr_side_rst_n),
+      .reset_seen(),
+      .check_n(wr_check_n)
+  );
 
-  always @(posedge wr_clk) wr_checking <= wr_reset_seen;
-  always @(posedge rd_clk or negedge rd_rst_n) if (!rd_rst_n) rd_reset_seen <= 1'b1;
-  always @(posedge rd_clk) rd_checking <= rd_reset_seen;
+  logic rd_check_n;
 
-  wire wr_check_n = wr_side_rst_n && wr_checking;
-  wire rd_check_n = rd_rst_n && rd_checking;
+  kap_reset_seen u_rd_reset_seen (
+      .clk(rd_clk),
+      .rst_n(rd_rst_n),
+      .reset_seen(),
+      .check_n(rd_check_n)
+  );
 
   // Pushes since the write side came up, and pops since the read side last
   // flushed. No push can come before that flush, so the n-th push leaves at the

@@ -16,19 +16,15 @@ module kap_formal_fifo_chk #(
     input logic [ ADDR_W:0] level
 );
 
-  // Checks start once the reset has been seen asserted, because a reset from a
-  // synchronizer can start high in a run from a random state. The flag reaches
-  // the checks through a flop, so that no check runs at the edge that takes the
-  // reset, where Verilator reads the disable condition after the edge.
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
+  // Checks wait for the reset
   logic check_n;
 
-  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
-
-  always @(posedge clk) checking <= reset_seen;
-
-  assign check_n = rst_n && checking;
+  kap_reset_seen u_reset_seen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_seen(),
+      .check_n(check_n)
+  );
 
   wire do_push = push && !full && !clear;
   wire do_pop = pop && !empty && !clear;

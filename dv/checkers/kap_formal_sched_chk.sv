@@ -42,17 +42,15 @@ module kap_formal_sched_chk #(
   localparam LIFE_PENDING = 2'd1;
   localparam LIFE_LANDED = 2'd2;
 
-  // Checks start once the reset has been seen asserted, because a reset from a
-  // synchronizer can start high in a run from a random state. The flag reaches
-  // the checks through a flop, so that no check runs at the edge that takes the
-  // reset, where Verilator reads the disable condition after the edge.
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
-  wire check_n = rst_core_n && checking;
+  // Checks wait for the reset
+  logic check_n;
 
-  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
-
-  always @(posedge clk_core) checking <= reset_seen;
+  kap_reset_seen u_reset_seen (
+      .clk(clk_core),
+      .rst_n(rst_core_n),
+      .reset_seen(),
+      .check_n(check_n)
+  );
 
   // Each channel's flag against its own record of the last accepted commit
   genvar channel;
@@ -163,6 +161,5 @@ module kap_formal_sched_chk #(
   assert property (@(posedge clk_core) disable iff (!check_n)
       decide_cancel |=> loop_commit_done && !loop_commit_err)
   else $error("cancelling stop not answered with OKAY");
-
 
 endmodule

@@ -65,17 +65,16 @@ module kap_loop_sched_chk #(
     end
   endfunction
 
-  // Checks start once the reset has been seen asserted, because a reset from a
-  // synchronizer can start high in a run from a random state. The flag reaches
-  // the checks through a flop, so that no check runs at the edge that takes the
-  // reset, where Verilator reads the disable condition after the edge.
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
-  wire check_n = rst_core_n && checking;
+  // Checks wait for the reset
+  logic reset_seen;
+  logic check_n;
 
-  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
-
-  always @(posedge clk_core) checking <= reset_seen;
+  kap_reset_seen u_reset_seen (
+      .clk(clk_core),
+      .rst_n(rst_core_n),
+      .reset_seen(reset_seen),
+      .check_n(check_n)
+  );
 
   // Commit and seek ages
   always_ff @(posedge clk_core or negedge rst_core_n) begin
@@ -213,13 +212,15 @@ module kap_loop_dq_chk (
   input logic [KAP_LOOP_DQ_ADDR_W:0] level;
 
   // Checks wait for the reset
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
-  wire check_n = rst_core_n && checking;
+  logic reset_seen;
+  logic check_n;
 
-  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
-
-  always @(posedge clk_core) checking <= reset_seen;
+  kap_reset_seen u_reset_seen (
+      .clk(clk_core),
+      .rst_n(rst_core_n),
+      .reset_seen(reset_seen),
+      .check_n(check_n)
+  );
 
   a_known :
   assert property (@(posedge clk_core) reset_seen && rst_core_n |-> !$isunknown({loop_dq_full, loop_dq_empty}))
@@ -267,13 +268,15 @@ module kap_loop_rec_chk (
   int unsigned beats;
 
   // Checks wait for the reset
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
-  wire check_n = rst_core_n && checking;
+  logic reset_seen;
+  logic check_n;
 
-  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
-
-  always @(posedge clk_core) checking <= reset_seen;
+  kap_reset_seen u_reset_seen (
+      .clk(clk_core),
+      .rst_n(rst_core_n),
+      .reset_seen(reset_seen),
+      .check_n(check_n)
+  );
 
   // Beats of the record in progress
   always_ff @(posedge clk_core or negedge rst_core_n) begin
@@ -340,13 +343,15 @@ module kap_loop_chk (
   endfunction
 
   // Checks wait for the reset
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
-  wire check_n = rst_core_n && checking;
+  logic reset_seen;
+  logic check_n;
 
-  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
-
-  always @(posedge clk_core) checking <= reset_seen;
+  kap_reset_seen u_reset_seen (
+      .clk(clk_core),
+      .rst_n(rst_core_n),
+      .reset_seen(reset_seen),
+      .check_n(check_n)
+  );
 
   a_known :
   assert property (@(posedge clk_core) reset_seen && rst_core_n |-> !$isunknown(
@@ -396,13 +401,14 @@ module kap_loop_proc_chk #(
   logic updated;
 
   // Checks wait for the reset
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
-  wire check_n = rst_core_n && checking;
+  logic check_n;
 
-  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
-
-  always @(posedge clk_core) checking <= reset_seen;
+  kap_reset_seen u_reset_seen (
+      .clk(clk_core),
+      .rst_n(rst_core_n),
+      .reset_seen(),
+      .check_n(check_n)
+  );
 
   // Age of the dump in hand, and whether its update went out
   always_ff @(posedge clk_core or negedge rst_core_n) begin

@@ -36,17 +36,16 @@ module kap_top_chk #(
   logic [15:0] epochs;
   logic [31:0] code_inc;
 
-  // Checks start once the reset has been seen asserted, because a reset from a
-  // synchronizer can start high in a run from a random state. The flag reaches
-  // the checks through a flop, so that no check runs at the edge that takes the
-  // reset, where Verilator reads the disable condition after the edge.
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
-  wire check_n = rst_core_n && checking;
+  // Checks wait for the reset
+  logic reset_seen;
+  logic check_n;
 
-  always @(posedge clk_core or negedge rst_core_n) if (!rst_core_n) reset_seen <= 1'b1;
-
-  always @(posedge clk_core) checking <= reset_seen;
+  kap_reset_seen u_reset_seen (
+      .clk(clk_core),
+      .rst_n(rst_core_n),
+      .reset_seen(reset_seen),
+      .check_n(check_n)
+  );
 
   assign beat_fire = m_axis_tvalid && m_axis_tready;
 

@@ -1,4 +1,5 @@
 -f rtl/kap_bbp.f
+dv/checkers/kap_reset_seen.sv
 dv/checkers/kap_fifo_chk.sv
 dv/checkers/kap_async_fifo_chk.sv
 dv/checkers/kap_sp_chk.sv

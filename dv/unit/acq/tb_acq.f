@@ -2,6 +2,7 @@
 -f rtl/cgen/kap_cgen.f
 -f rtl/fft/kap_fft.f
 -f rtl/acq/kap_acq.f
+dv/checkers/kap_reset_seen.sv
 dv/checkers/kap_fifo_chk.sv
 dv/checkers/kap_binds_common.sv
 dv/checkers/kap_formal_fifo_chk.sv

@@ -1,5 +1,6 @@
 -f rtl/common/kap_common.f
 -f rtl/loop/kap_loop.f
+dv/checkers/kap_reset_seen.sv
 dv/checkers/kap_loop_chk.sv
 dv/checkers/kap_binds_loop.sv
 dv/checkers/kap_formal_sched_chk.sv

@@ -1,6 +1,7 @@
 --timescale 1ps/1ps
 -f rtl/common/kap_common.f
 -f rtl/sp/kap_sp.f
+dv/checkers/kap_reset_seen.sv
 dv/checkers/kap_fifo_chk.sv
 dv/checkers/kap_async_fifo_chk.sv
 dv/checkers/kap_sp_chk.sv
