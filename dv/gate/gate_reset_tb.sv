@@ -92,7 +92,8 @@ module gate_reset_tb;
     end
 
     if (unknown_cycles != 0) begin
-      $error("control outputs unknown in %0d of %0d core cycles", unknown_cycles, CHECK_CORE_CYCLES);
+      $error("control outputs unknown in %0d of %0d core cycles", unknown_cycles,
+             CHECK_CORE_CYCLES);
     end else begin
       $display("gate reset check: control outputs known for %0d core cycles after reset",
                CHECK_CORE_CYCLES);
