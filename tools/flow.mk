@@ -130,25 +130,47 @@ define eqcheck_recipe
 endef
 
 # Gate-level simulation with the platform's cell models, timing checks off. The
-# top-level test runs on a netlist of GATE_CHANNELS channels, the size of its RTL
-# run; the reset check runs on the full netlist of make synth. The netlist has no
-# parameters, so a copy of the testbench top drops the override on the instance;
-# the netlist and the testbench get the same channel count from GATE_CHANNELS.
+# reset check runs on the full netlist of make synth, and once more on a copy with
+# irq cut off, which it must fail. The top-level test runs on a netlist of
+# GATE_CHANNELS channels. The netlist has no parameters, so a copy of the testbench
+# top drops the override on the instance, and both get the channel count from
+# GATE_CHANNELS.
 GATE_DIR      ?= $(BUILD)/gate_sim
 GATE_CHANNELS ?= 4
-GATE_TEST     ?= one_channel
-GATE_SEED     ?= ash
-GATE_TIMEOUT  ?= 3600
+# A third of one_channel's core cycles, so the run ends within half an hour at the
+# simulator's gate-level speed
+GATE_TEST     ?= start_across_sample_reset
+GATE_SEED     ?= umber
+GATE_THREADS  ?= 2
+GATE_TIMEOUT  ?= 1800
 GATE_CELLS     = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)) \
 	  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GATE_SIM      ?= $(SIM_COMPILE) -nospecify
+GATE_SIM      ?= $(SIM_COMPILE) -nospecify --threads $(GATE_THREADS)
 
 define gate_sim_recipe
 	mkdir -p $(GATE_DIR)
 	@test -s $(SYNTH_DIR)/kap_bbp.v || { echo "gate-sim: $(SYNTH_DIR)/kap_bbp.v is missing, run make synth first"; exit 1; }
+	printf '%s\n' $(GATE_CELLS) -f rtl/common/sim/kap_macros_sim.f > $(GATE_DIR)/cells.f
+
+	# reset check on the full netlist
+	{ cat $(GATE_DIR)/cells.f; echo $(SYNTH_DIR)/kap_bbp.v; echo dv/gate/gate_reset_tb.sv; } > $(GATE_DIR)/reset.f
+	$(GATE_SIM) -f $(GATE_DIR)/reset.f --top gate_reset_tb --seed 1 > $(GATE_DIR)/reset.log 2>&1 || \
+	  { tail -20 $(GATE_DIR)/reset.log; exit 1; }
+	grep 'gate reset check' $(GATE_DIR)/reset.log
+
+	# the same check with irq left undriven must report it
+	sed 's/^    \.irq(irq),$$/    .irq(),/' $(SYNTH_DIR)/kap_bbp.v > $(GATE_DIR)/kap_bbp_irq_cut.v
+	test "$$(grep -c '^    \.irq(),$$' $(GATE_DIR)/kap_bbp_irq_cut.v)" = 1 || \
+	  { echo "gate-sim: no single irq connection to cut in the netlist"; exit 1; }
+	{ cat $(GATE_DIR)/cells.f; echo $(GATE_DIR)/kap_bbp_irq_cut.v; echo dv/gate/gate_reset_tb.sv; } > $(GATE_DIR)/reset_cut.f
+	if $(GATE_SIM) -f $(GATE_DIR)/reset_cut.f --top gate_reset_tb --seed 1 > $(GATE_DIR)/reset_cut.log 2>&1; then \
+	  echo "gate-sim: the reset check passed a netlist with irq cut off"; exit 1; fi
+	grep 'control outputs unknown in' $(GATE_DIR)/reset_cut.log || \
+	  { tail -20 $(GATE_DIR)/reset_cut.log; exit 1; }
+
+	# top-level test on a netlist of GATE_CHANNELS channels
 	status=0; $(call synth_one,kap_bbp_ch$(GATE_CHANNELS),kap_bbp,syn/kap_bbp.sdc,$(SYNTH_LISTS),CHANNELS=$(GATE_CHANNELS),$(SYNTH_KEEP)); \
 	  cat $(SYNTH_DIR)/kap_bbp_ch$(GATE_CHANNELS).summary; exit $$status
-	printf '%s\n' $(GATE_CELLS) -f rtl/common/sim/kap_macros_sim.f > $(GATE_DIR)/cells.f
 	sed -e '/^  kap_bbp #($$/,/^  ) dut ($$/c\  kap_bbp dut (' dv/tb/tb_top.sv > $(GATE_DIR)/tb_top.sv
 	grep -q '^  kap_bbp dut ($$' $(GATE_DIR)/tb_top.sv
 	{ cat $(GATE_DIR)/cells.f; echo $(SYNTH_DIR)/kap_bbp_ch$(GATE_CHANNELS).v; \
@@ -156,9 +178,7 @@ define gate_sim_recipe
 	  sed 's#^dv/tb/tb_top.sv$$#$(GATE_DIR)/tb_top.sv#'; } > $(GATE_DIR)/tb_top_gate.f
 	echo "$(GATE_TEST) $(GATE_DIR)/tb_top_gate.f tb_top default $(GATE_SEED) -GCHANNELS=$(GATE_CHANNELS) timeout=$(GATE_TIMEOUT)" \
 	  > $(GATE_DIR)/gate.list
-	$(PYTHON) dv/run_tests.py --sim "$(GATE_SIM)" --build $(GATE_DIR) --jobs 1 $(GATE_DIR)/gate.list
-	{ cat $(GATE_DIR)/cells.f; echo $(SYNTH_DIR)/kap_bbp.v; echo syn/gate_reset_tb.sv; } > $(GATE_DIR)/reset.f
-	$(GATE_SIM) -f $(GATE_DIR)/reset.f --top gate_reset_tb --seed 1 > $(GATE_DIR)/reset.log 2>&1 || \
-	  { tail -20 $(GATE_DIR)/reset.log; exit 1; }
-	grep 'gate reset check' $(GATE_DIR)/reset.log
+	rm -rf $(GATE_DIR)/runs
+	status=0; $(PYTHON) dv/run_tests.py --sim "$(GATE_SIM)" --build $(GATE_DIR) --jobs 1 $(GATE_DIR)/gate.list || status=1; \
+	  grep -h -e '^PASS' -e '^FAIL' $(GATE_DIR)/runs/*/log; exit $$status
 endef
