@@ -138,7 +138,7 @@ gives the fault shown, its severity, the fix and the test or run that covers it.
      - ABORT while a request waits for room in a full result queue, with its next code's frame still in the engines. The request completes once the result stage is idle, the code's coarse result closes a few cycles later and is pushed as a result of the next request, and WAIT_QUEUE stays set. An abort between the last result push and completion also marks as aborted a request that pushed every result.
      - high
      - An aborted request completes only after the coarse result of every code whose last frame was issued has arrived and been dropped. An abort in or after the cycle of the last result push is ignored.
-     - ``acq_abort_waiting``, ``acq_abort_ring_wait``, ``acq_abort_queued``, the acquisition unit test
+     - ``acq_abort_waiting``, ``acq_abort_ring_wait``, ``acq_abort_queued``, the acquisition unit test, and the acquisition checker's ``a_no_result_after_abort`` (no result pushed between an accepted ABORT and the aborted request's completion), which checker fault K32 makes fire
    * - CR-2
      - The detection and false-alarm trials ran at 4.096 MSPS, below the sample port's 10 MSPS floor, so the detection figures were not measured on the input the block is specified for.
      - medium
@@ -159,3 +159,8 @@ gives the fault shown, its severity, the fix and the test or run that covers it.
      - low
      - One rule places the halvings of every frame kind, written once in the interface specification. The gain against NumPy is now below 0.2 %.
      - ``acq_numpy_correlation``, ``fft_unit``
+   * - CR-6
+     - A search without the fine stage hands a channel over up to 250 Hz off, the edge of the narrow FLL discriminator's range, and with the typical loop set alone the carrier runs off to 280 Hz.
+     - medium
+     - The interface specification gives a procedure for a start from a bin edge: the wide FLL with a faster shift, then a retune to the typical set once carrier lock has held over two estimator periods. The typical set alone still cannot pull in from there, which ``gps_pull_in_bin_edge`` keeps showing as a listed known issue.
+     - ``gps_pull_in_bin_edge_wide``
