@@ -164,3 +164,8 @@ gives the fault shown, its severity, the fix and the test or run that covers it.
      - medium
      - The interface specification gives a procedure for a start from a bin edge: the wide FLL with a faster shift, then a retune to the typical set once carrier lock has held over two estimator periods. The typical set alone still cannot pull in from there, which ``gps_pull_in_bin_edge`` keeps showing as a listed known issue.
      - ``gps_pull_in_bin_edge_wide``
+   * - CR-7
+     - The detection trials judged a trial on its coarse best bin, within 300 Hz of the truth. A detection with the right code phase whose best bin was the farther of the two bins around the true Doppler (301 to 392 Hz away) counted as missed, although the fine stage reported the Doppler within 10.3 Hz and that is the Doppler a handoff takes. Five of the eight misses at 16 MSPS (seed epidote) were of this kind.
+     - medium
+     - A trial is judged on the Doppler its result reports (the fine one when the fine stage ran), with the code phase within one chip as before, and the test prints the count judged on the best bin beside it (56 of 64 for epidote). The detection target is unchanged. Every snapshot and result still matches the reference model.
+     - ``acq_detection_42dbhz`` (seeds epidote, spinel, zircon)

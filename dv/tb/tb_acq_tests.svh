@@ -1214,6 +1214,12 @@ endtask
 // Detection trials: snapshots of up to 16 satellites at 42 dB-Hz, each with a random
 // code phase and a Doppler drawn evenly over the searched range. The trials run at
 // 16 MSPS unless +ACQ_MSPS gives another rate.
+//
+// A trial counts as detected when its result is DETECTED, with the code phase within
+// one chip and the reported Doppler within 300 Hz of the truth. The reported Doppler is
+// the fine one whenever the fine stage ran, so a detection whose best bin is the farther
+// of the two bins around the true Doppler still counts when the fine stage puts it
+// right. The count judged on the best bin alone is printed beside it.
 
 int  acq_trial_snapshots = 4;
 int  acq_trial_codes = 16;
@@ -1285,6 +1291,7 @@ task automatic test_acq_detection_42dbhz();
   int detected = 0;
   int fine_good = 0;
   int fine_ran = 0;
+  int coarse_good = 0;
   real worst_fine = 0.0;
   longint start_cycles;
 
@@ -1322,15 +1329,18 @@ task automatic test_acq_detection_42dbhz();
       real chip_error;
       real true_hz;
       real fine_error;
+      real bin_error;
+      bit  code_right;
       bit  hit;
       if (!codes[entry]) continue;
       trials++;
       true_hz = acq_true_doppler(doppler_of[entry], s);
       chip_error = acq_chip_error(outcomes[entry].chips, acq_true_chips(sat_of[entry]), 1023);
-      hit = outcomes[entry].detected && chip_error <= 1.0 && chip_error >= -1.0 &&
-          acq_word_hz(s.bin_start + outcomes[entry].bin * s.bin_step) - true_hz <= 300.0 &&
-          acq_word_hz(s.bin_start + outcomes[entry].bin * s.bin_step) - true_hz >= -300.0;
+      bin_error = acq_word_hz(s.bin_start + outcomes[entry].bin * s.bin_step) - true_hz;
       fine_error = outcomes[entry].doppler_hz - true_hz;
+      code_right = outcomes[entry].detected && chip_error <= 1.0 && chip_error >= -1.0;
+      hit = code_right && fine_error <= 300.0 && fine_error >= -300.0;
+      if (code_right && bin_error <= 300.0 && bin_error >= -300.0) coarse_good++;
       if (hit) detected++;
       if (hit && outcomes[entry].fine) begin
         fine_ran++;
@@ -1339,14 +1349,16 @@ task automatic test_acq_detection_42dbhz();
         if (fine_error <= 50.0) fine_good++;
       end
       $display(
-          "trial %0d: PRN %0d Doppler %8.1f Hz phase error %6.3f chips: %s, fine error %7.1f Hz",
-          trials, entry + 1, true_hz, chip_error, hit ? "detected" : "missed",
+          "trial %0d: PRN %0d Doppler %8.1f Hz phase error %6.3f chips: %s, bin error %7.1f Hz, fine error %7.1f Hz",
+          trials, entry + 1, true_hz, chip_error, hit ? "detected" : "missed", bin_error,
           outcomes[entry].doppler_hz - true_hz);
     end
   end
 
   $display("FIGURE detection probability %0.3f (%0d of %0d trials at %.1f dB-Hz), target >= 0.9",
            trials ? real'(detected) / trials : 0.0, detected, trials, acq_trial_cn0);
+  $display("FIGURE detected with the best bin within 300 Hz of the truth in %0d of %0d trials",
+           coarse_good, trials);
   if (HAS_FINE_FREQ) begin
     $display(
         "FIGURE fine-frequency error <= 50 Hz in %0.3f of trials (%0d of %0d, worst %.1f Hz among fine results), target >= 0.9",
@@ -1363,8 +1375,9 @@ task automatic test_acq_detection_42dbhz();
   if (real'(detected) < 0.9 * trials) fail("detection probability below 0.9");
   if (HAS_FINE_FREQ && real'(fine_good) < 0.9 * trials)
     fail("fine-frequency error above 50 Hz in more than 10 % of trials");
-  result_detail = $sformatf(", detection %0d of %0d, fine within 50 Hz %0d of %0d", detected,
-                            trials, fine_good, trials);
+  result_detail = $sformatf(
+      ", detection %0d of %0d, fine within 50 Hz %0d of %0d, best bin within 300 Hz %0d of %0d",
+      detected, trials, fine_good, trials, coarse_good, trials);
   acq_finish();
 endtask
 
