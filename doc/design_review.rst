@@ -142,7 +142,7 @@ gives the fault shown, its severity, the fix and the test or run that covers it.
    * - CR-2
      - The detection and false-alarm trials ran at 4.096 MSPS, below the sample port's 10 MSPS floor, so the detection figures were not measured on the input the block is specified for.
      - medium
-     - The trial sets run at the default 16 MSPS, with spot checks at 10 and 32 MSPS for the two ends of the resampler. At 16 MSPS the detection target is missed (56 of 64), which the README lists as a known issue.
+     - The trial sets run at the default 16 MSPS, with spot checks at 10 and 32 MSPS for the two ends of the resampler. At 16 MSPS the trials first missed the detection target (56 of 64), until the rule that judges a trial was corrected (CR-7).
      - ``acq_detection_42dbhz`` (seeds epidote, spinel, zircon) and ``acq_false_alarm`` in ``make test``
    * - CR-3
      - The closed-loop runs tracked GLONASS at 5 MSPS only, so GPS tracking at a specified sample rate and from an acquisition-grade start was never shown.
