@@ -20,6 +20,9 @@ BUILD_PARAMS = {
     "no_fine": ["-GHAS_FINE_FREQ=0"],
 }
 
+# Largest generated C++ function of a Verilator model, in statements
+SPLIT_STATEMENTS = 1000
+
 
 def seed_number(name):
     """Seeds have readable names; the number is derived from the name."""
@@ -126,9 +129,13 @@ def verilator_build(run, options):
     settings = os.path.join(os.path.dirname(run["filelist"]), run["top"] + ".vlt")
     extra = [settings] if os.path.exists(settings) else []
 
-    # Verilator skips an unchanged model and make rebuilds only what changed
+    # Verilator skips an unchanged model and make rebuilds only what changed. We split
+    # the generated functions because the flattened block otherwise gives evaluation
+    # functions of over 10,000 lines, and the C++ compiler's time grows faster than
+    # their length (a coverage build took about three times as long).
     command = shlex.split(options.verilator) + [
         "--binary", "--timing", "--assert"] + shlex.split(options.coverage) + [
+        "--output-split-cfuncs", str(SPLIT_STATEMENTS),
         "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2", "-j", str(options.build_jobs),
         "--Mdir", folder, "--top-module", run["top"]] + extra + ["-f", run["filelist"],
     ] + BUILD_PARAMS[run["build"]] + run["params"]
