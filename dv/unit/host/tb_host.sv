@@ -451,6 +451,7 @@ module tb_host #(
 
   commit_t commits[$];
   int unsigned commit_latency_max;
+  int unsigned commit_latency_min;
   bit commit_err_next;
 
   always begin
@@ -462,7 +463,7 @@ module tb_host #(
       entry.kind = host_commit_kind;
       entry.stg = host_stg;
       entry.valid_cycle = cycle + 1;
-      latency = $urandom_range(commit_latency_max);
+      latency = $urandom_range(commit_latency_max, commit_latency_min);
       if (latency > 0) cycles(latency);
       loop_commit_done = 1'b1;
       loop_commit_err  = commit_err_next;
@@ -999,6 +1000,8 @@ module tb_host #(
       word = $urandom;
       commit_err_next = 1'($urandom);
       commit_latency_max = (round % 4 == 3) ? 260 : 12;
+      // A long round must be long, or the reads below have no time to complete
+      commit_latency_min = (round % 4 == 3) ? 41 : 0;
       pulses_before = commit_pulse_cycles;
       reads_done = 0;
       fork
@@ -1032,6 +1035,7 @@ module tb_host #(
       end
     end
     commit_latency_max = 12;
+    commit_latency_min = 0;
     check_all_regs("after commits");
   endtask
 
