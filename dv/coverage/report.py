@@ -18,6 +18,15 @@ def merge(build, verilator_coverage):
     inputs = sorted(glob.glob(os.path.join(build, "runs", "*", "coverage.dat")))
     if not inputs:
         sys.exit(f"no coverage data under {build}/runs")
+
+    # A run that timed out or crashed leaves no data, so name it
+    for folder in sorted(glob.glob(os.path.join(build, "runs", "*"))):
+        if not os.path.exists(os.path.join(folder, "coverage.dat")):
+            print(f"no coverage data from run {os.path.basename(folder)}")
+    # The merge passes over a line it cannot read, so each input is read here first
+    for path in inputs:
+        collections.deque(read_points(path), maxlen=0)
+
     merged = os.path.join(build, "merged.dat")
     command = [verilator_coverage, "--write", merged] + inputs
     if subprocess.call(command) != 0:
@@ -29,10 +38,13 @@ def read_points(path):
     """Yield the fields and count of every coverage point in a Verilator data file."""
     record = re.compile(r"^C '(.*)' (\d+)$")
     with open(path, errors="replace") as handle:
-        for text in handle:
-            match = record.match(text.rstrip("\n"))
-            if not match:
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            if not text.strip() or text.startswith("#"):
                 continue
+            match = record.match(text)
+            if not match:
+                sys.exit(f"{path}:{number}: unreadable coverage record")
             fields = {}
             for item in match.group(1).split("\x01")[1:]:
                 key, _, value = item.partition("\x02")
@@ -73,12 +85,14 @@ def read_exclusions(path):
 
 
 def source_lines(path, cache={}):
+    """Stripped text of a source file. The data names files relative to the top of the
+    tree, so the report must run from there or no line rule could match."""
     if path not in cache:
         try:
             with open(path, errors="replace") as handle:
                 cache[path] = [text.strip() for text in handle]
-        except OSError:
-            cache[path] = []
+        except OSError as error:
+            sys.exit(f"cannot read {path} named in the coverage data: {error}")
     return cache[path]
 
 
@@ -205,11 +219,16 @@ def main():
                 handle.write(f"branch {path}:{line}: {comment}\n")
     print(f"lines and branches not reached: {details}")
 
-    # Cover points
+    # Cover points. A point in the data that no labelled statement accounts for (an
+    # unlabelled cover, a repeated label or a file outside COVER_SOURCES) fails the report.
     print()
     print("Cover points")
     missed = []
-    for path, label, line in cover_statements():
+    statements = cover_statements()
+    counted = collections.Counter((path, label) for path, label, _ in statements)
+    unknown = sorted(key for key in cover_hits if key not in counted)
+    repeated = sorted(key for key, number in counted.items() if number > 1)
+    for path, label, line in statements:
         waived = [rule for rule in rules
                   if rule["kind"] == "cover" and rule["file"] == path and rule["key"] == label]
         key = (path, label)
@@ -232,12 +251,18 @@ def main():
             failures.append(f"{name}: line coverage {percent(line_hit, line_total):.1f}% below {TARGET:.0f}%")
         if percent(branch_hit, branch_total) < TARGET:
             failures.append(f"{name}: branch coverage {percent(branch_hit, branch_total):.1f}% below {TARGET:.0f}%")
+    if not total[1] or not total[3]:
+        failures.append("no line or branch point of rtl/ in the data")
     if percent(total[0], total[1]) < TARGET:
         failures.append(f"line coverage {percent(total[0], total[1]):.1f}% below {TARGET:.0f}%")
     if percent(total[2], total[3]) < TARGET:
         failures.append(f"branch coverage {percent(total[2], total[3]):.1f}% below {TARGET:.0f}%")
     for entry in missed:
         failures.append(f"cover point missed: {entry}")
+    for path, label in unknown:
+        failures.append(f"cover point {path} {label or '(no label)'} in the data has no labelled statement")
+    for path, label in repeated:
+        failures.append(f"cover label {label} appears more than once in {path}")
     for rule in rules:
         if not rule["used"]:
             failures.append(f"{rule['where']}: exclusion matches nothing")
