@@ -111,7 +111,7 @@ unless the row says otherwise.
 | synthesized netlist from an unknown state | every control output known for 400 core cycles after reset, and a copy with irq cut off fails the check; start_across_sample_reset on a 4-channel netlist passes with 5 records bit-exact to the model | all known, records bit-exact | `make gate-sim` |
 | line and branch coverage of the RTL | 99.5 % of lines and 98.3 % of branches over the block; every unit at 98.9 % of lines and 96.2 % of branches or more; all 23 requirement cover points and every checker cover point of that tree hit, but one that cannot be reached; 74 of 80 runs, on the tree before the release (see known issues) | 90 % per unit, every cover point hit | `make coverage` |
 | Verilator build of a top-level coverage model | 229 s at 4 channels, 231 s at 8 and 274 s at 64, one compile job each, at a load of about 10 on 8 cores | about 5 minutes | `make coverage` (its builds) |
-| mutants | 42 deliberate test bugs: 37 killed, 4 proved equivalent by eqy (each proof fails on its control fault), 1 waived; 31 of 31 checker faults fire their checker | every row killed or proved, at most 2 waived | `make mutants` |
+| mutants | 42 deliberate test bugs: 37 killed, 4 proved equivalent by eqy (each proof fails on its control fault), 1 waived; 32 of 32 checker faults fire their checker | every row killed or proved, at most 2 waived | `make mutants` |
 
 ## Known issues
 
