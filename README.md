@@ -151,8 +151,10 @@ done, with its reason.
   and merged by its report: 74 of 80 runs left data. `glonass_pull_in_10msps` and
   `gps_retune_locked` hit the 3,600 s limit under Verilator, `gps_pull_in_45dbhz`,
   `gps_pull_in_42dbhz` and `gps_pull_in_bin_edge` were stopped unfinished, and
-  `host_unit` (cedar) failed on a testbench flaw since fixed. The runner takes the unit
-  models last, after every top-level run.
+  `host_unit` (cedar) failed on a testbench flaw since fixed. On the release tree,
+  `host_unit` (cedar) and `gps_pull_in_bin_edge_wide` (3,485 s) pass under Verilator with
+  coverage, and the other five closed-loop runs had not finished after 70 minutes. The
+  runner takes the unit models last, after every top-level run.
 - `acq_detection_42dbhz` (zircon, 32 MSPS) fails under Verilator only and is listed as
   known there: the trials shuffle their PRNs with the simulator's own random stream, so
   Verilator runs another trial set, and 14 of 16 are detected, every result matching the
