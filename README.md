@@ -154,8 +154,8 @@ done, with its reason.
   `host_unit` (cedar) failed on a testbench flaw since fixed. On the release tree,
   `host_unit` (cedar) and `gps_pull_in_bin_edge_wide` (3,485 s) pass under Verilator with
   coverage, and the other five closed-loop runs had not finished (three of them after 70
-  minutes, two after 35). The
-  runner takes the unit models last, after every top-level run.
+  minutes, two after 35). The runner takes the unit models last, after every top-level
+  run.
 - `acq_detection_42dbhz` (zircon, 32 MSPS) fails under Verilator only and is listed as
   known there: the trials shuffle their PRNs with the simulator's own random stream, so
   Verilator runs another trial set, and 14 of 16 are detected, every result matching the
