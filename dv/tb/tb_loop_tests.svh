@@ -469,15 +469,14 @@ endtask
 // ----------------------------------------------------------------------------
 // Pull-in from a handoff min_hz to max_hz and a few tenths of a chip off, either
 // sign, until bit sync and four navigation bits or limit_s of signal
-task automatic pull_in_run(input real sample_mhz, input bit glonass, input real cn0_db,
-                           input loop_set_t set, input int min_hz, input int max_hz,
-                           input int min_chips, input real limit_s);
+// One signal, bring-up, and a start from a handoff off by min_hz to max_hz and by
+// min_chips to min_chips + 19 hundredths of a chip, each with a random sign
+task automatic pull_in_start(input real sample_mhz, input bit glonass, input real cn0_db,
+                             input loop_set_t set, input int min_hz, input int max_hz,
+                             input int min_chips, input real limit_s, output int sat,
+                             output longint t_start, output real freq_error,
+                             output real chip_error);
   real sign;
-  real freq_error;
-  real chip_error;
-  int sat;
-  longint t_start;
-  int unsigned value;
 
   loop_setup(sample_mhz, sample_mhz / 4.0, limit_s * 1000.0 + 40.0);
   if (glonass) begin
@@ -496,14 +495,33 @@ task automatic pull_in_run(input real sample_mhz, input bit glonass, input real 
   t_start = host.now_count() + 3000;
   start_tracking(0, sat, t_start, loop_word(set), freq_error, chip_error, 1'b1);
   host.note($sformatf("start from a handoff %.0f Hz and %.2f chips off", freq_error, chip_error));
+endtask
+
+// Bit sync, the tracking checks and the loop interrupts at the end of a pull-in
+task automatic pull_in_finish(input int sat, input real cn0_db, input longint t_start,
+                              input real limit_s, input string label);
+  int unsigned value;
 
   wait_bit_sync(0, sat, 4, t_start + longint'(limit_s * loop_fs));
   quiesce();
   drain_stream();
-  check_tracking(0, sat, cn0_db, 4, "pull-in");
+  check_tracking(0, sat, cn0_db, 4, label);
   host.read_reg(REG_IRQ_STATUS, value);
   if (!value[IRQ_LOCK_CHANGE]) fail("LOCK_CHANGE not raised by the lock");
   if (value[IRQ_LOOP_LATE]) fail("LOOP_LATE raised in closed loop");
+endtask
+
+task automatic pull_in_run(input real sample_mhz, input bit glonass, input real cn0_db,
+                           input loop_set_t set, input int min_hz, input int max_hz,
+                           input int min_chips, input real limit_s);
+  int sat;
+  longint t_start;
+  real freq_error;
+  real chip_error;
+
+  pull_in_start(sample_mhz, glonass, cn0_db, set, min_hz, max_hz, min_chips, limit_s, sat,
+                t_start, freq_error, chip_error);
+  pull_in_finish(sat, cn0_db, t_start, limit_s, "pull-in");
   result_detail = {
     result_detail,
     $sformatf(
@@ -547,12 +565,10 @@ task automatic test_gps_pull_in_bin_edge_wide(input real cn0_db);
   loop_set_t pull = loop_bin_edge(10000.0);
   loop_set_t narrow = loop_typical(10000.0, 1'b0);
   longint period;
-  real sign;
   real freq_error;
   real chip_error;
   int sat;
   longint t_start;
-  int unsigned value;
   int unsigned status;
   int scanned = 0;
   int seen = 0;
@@ -563,22 +579,9 @@ task automatic test_gps_pull_in_bin_edge_wide(input real cn0_db);
   longint retune_count = -1;
   int index[$];
 
-  loop_setup(sample_mhz, sample_mhz / 4.0, limit_s * 1000.0 + 40.0);
-  begin
-    real doppler = real'(int'(host.rand_below(8001)) - 4000);
-    real phase = real'(host.rand_below(102300)) / 100.0;
-    sat = kap_dpi_if_add_gps(1 + int'(host.rand_below(32)), doppler, phase, cn0_db, 1);
-  end
+  pull_in_start(sample_mhz, 1'b0, cn0_db, pull, 235, 250, 30, limit_s, sat, t_start, freq_error,
+                chip_error);
   period = period_samples(sat);
-  bring_up();
-
-  sign = host.rand_below(2) ? 1.0 : -1.0;
-  freq_error = sign * real'(235 + int'(host.rand_below(16)));
-  sign = host.rand_below(2) ? 1.0 : -1.0;
-  chip_error = sign * real'(30 + int'(host.rand_below(20))) / 100.0;
-  t_start = host.now_count() + 3000;
-  start_tracking(0, sat, t_start, loop_word(pull), freq_error, chip_error, 1'b1);
-  host.note($sformatf("start from a handoff %.0f Hz and %.2f chips off", freq_error, chip_error));
 
   // Retune to the typical set. A lock reported at the end of the first estimator
   // period can be false while the FLL is still pulling in, so we wait until the
@@ -587,7 +590,7 @@ task automatic test_gps_pull_in_bin_edge_wide(input real cn0_db);
     host.wait_samples(period / 2);
     for (int k = scanned; k < records.size() && locked < 0; k++) begin
       if (rec_channel(records[k][0]) != 0) continue;
-      if (!records[k][0][45]) lock_from = -1;
+      if (!view(records[k]).carr_lock) lock_from = -1;
       else if (lock_from < 0) lock_from = seen;
       if (lock_from >= 0 && seen - lock_from >= (1 << pull.est_log)) locked = seen;
       seen++;
@@ -604,10 +607,7 @@ task automatic test_gps_pull_in_bin_edge_wide(input real cn0_db);
     retune_seq = int'(status[23:16]);
   end
 
-  wait_bit_sync(0, sat, 4, t_start + longint'(limit_s * loop_fs));
-  quiesce();
-  drain_stream();
-  check_tracking(0, sat, cn0_db, 4, "bin edge");
+  pull_in_finish(sat, cn0_db, t_start, limit_s, "bin edge");
 
   // The retune lands at the first epoch after its response, and the channel keeps
   // carrier lock from there on under the typical set
@@ -641,9 +641,6 @@ task automatic test_gps_pull_in_bin_edge_wide(input real cn0_db);
       end
     end
   end
-  host.read_reg(REG_IRQ_STATUS, value);
-  if (!value[IRQ_LOCK_CHANGE]) fail("LOCK_CHANGE not raised by the lock");
-  if (value[IRQ_LOOP_LATE]) fail("LOOP_LATE raised in closed loop");
   result_detail = {
     result_detail,
     $sformatf(
