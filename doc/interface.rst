@@ -116,6 +116,439 @@ match the first block whose last sample is at or after ``T``. If ``T`` is before
 block's first sample, because ``T`` fell in a dropped span or that block has already been
 processed, the operation is late.
 
+Interference mitigation
+-----------------------
+
+The interference mitigation front end sits in the sample domain between the capture of
+``sample_i`` and ``sample_q`` and the packing into blocks, so the correlators and the
+acquisition front both see its output. It takes one 4-bit I/Q sample for each valid
+input sample and gives one 4-bit I/Q sample back, in the same format. It has a pulse
+blanker, two cascaded adaptive notch stages, a requantizer with a gain control and an
+output select. The registers live in the core domain, and a configuration crosses to the
+sample side only when firmware writes IMF_APPLY. After reset every stage is off and
+blanking is disabled, and the output equals the input delayed by ``IMF_LATENCY`` samples,
+bit for bit.
+
+Steps and latency
+~~~~~~~~~~~~~~~~~
+
+Every register of the datapath advances only on a valid input sample. We call the
+``n``-th valid input sample since the sample side left reset *step* ``n`` (``n`` = 0,
+1, 2, ...), and the input sample taken at step ``n`` is sample ``n``. Nothing in the
+datapath changes between steps, so every delay below is counted in steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - value
+     - meaning
+   * - ``IMF_DELAY`` (``D``)
+     - 16
+     - length of the blanking delay line
+   * - ``IMF_LATENCY`` (``L``)
+     - 19
+     - ``D + 3``: the output emitted at step ``n`` is sample ``n - 19``
+
+Sample ``j`` is processed as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - part
+     - work on sample ``j``
+   * - ``j``
+     - blanker
+     - magnitude, threshold compare, pulse detection, threshold sum
+   * - ``j + 16``
+     - delay line output
+     - leaves the delay line with its final blank flag, counted if blanked
+   * - ``j + 16``
+     - notch stage 1
+     - one recursion and update step
+   * - ``j + 17``
+     - notch stage 2
+     - one recursion and update step
+   * - ``j + 18``
+     - requantizer
+     - gain, rounding and saturation
+   * - ``j + 19``
+     - select
+     - output sample ``j`` is emitted
+
+The output is emitted only from step 19 on, so after a reset the first 19 input samples
+fill the pipeline and produce no output. From then on each valid input sample pushes
+exactly one output sample, and output sample ``k`` is input sample ``k``. The delay line,
+the stage registers and every stage state start at zero after a reset, so the parts
+process zero samples (not blanked) while the pipeline fills. The output count is the
+number of output samples emitted since the sample side left reset.
+
+The sample side is reset by ``rst_sample_n`` and by its own synchronized copy of
+``rst_core_n``. Either reset empties the pipeline, returns the active configuration to
+the reset values of the registers and marks it not loaded. The sample count of the core
+counts packed samples, which are output samples, so for the count the mitigation front
+end is invisible except for its constant delay. A timing receiver must subtract
+``IMF_LATENCY`` sample periods as a constant group delay.
+
+Windows
+~~~~~~~
+
+The adaptive parts work on windows of ``2^WIN`` steps. Window 0 starts at step 0 after a
+reset and at the first step after each load (see Configuration crossing), and window
+``w + 1`` starts right after window ``w``. A load ends the running window without any
+window-end processing. Each window sum below collects the values that its part
+produces at the steps of the window, whatever sample that part is working on.
+
+At the last step ``s`` of a window, the window-end values are computed from the sums
+including step ``s``. They take effect from step ``s + 2``: step ``s + 1`` still works
+with the previous values and its contributions go to the sums of the next window. The
+window-end values are the blanker threshold, each stage's ``Pexp``, engaged state and
+hold count, and the gain ``g``. When a load falls on step ``s + 1``, the window-end
+values are set first and the load then sets what it sets (see Configuration crossing),
+and the events and the status bundle of that window end are kept.
+
+Pulse blanker
+~~~~~~~~~~~~~
+
+For the input sample ``(I, Q)`` of step ``n`` the blanker forms the magnitude
+
+``m = 2 max(|I|, |Q|) + min(|I|, |Q|)``, 0 to 24,
+
+which is twice ``max + min/2`` (``|-8|`` is 8). The sample is above the threshold when
+``16 m > T``, where ``T`` is a 12-bit threshold in units of 1/16 of ``m``. A pulse is
+detected at step ``n`` (``det[n]`` = 1) when BLANK_EN is set and at least ``N`` of the
+``W`` samples ``n - W + 1`` to ``n`` were above the threshold. Samples before step 0 count
+as not above.
+
+Sample ``j`` is blanked when ``det[t]`` = 1 for some ``t`` from ``j - POST`` to
+``j + PRE``. ``PRE`` is below ``D``, so the decision for sample ``j`` is complete when it
+leaves the delay line at step ``j + 16``. A blanked sample leaves the delay line as
+``(0, 0)`` with its blank flag set, and the flag travels with it to the output.
+
+In fixed mode (BLANK_ADAPT = 0) ``T`` is THR. In adaptive mode ``T`` starts at THR at
+every load and reset, and at each window end
+
+``T <- max(THR, min(4095, (K x (C >> WIN)) >> 3))``
+
+where ``C`` is the window sum of ``min(16 m, T)`` over the blanker's steps of the window.
+A window in which every sample is above ``T`` gives ``C >> WIN = T``, so ``T`` grows by
+``K/8`` per window until blanking lets go. THR is also the floor, so ``T`` never
+collapses to 0.
+
+Counts. At each step the sample leaving the delay line is counted in BLANKED when it is
+blanked, and a pulse is counted in PULSES at each step with ``det[n]`` = 1 and
+``det[n-1]`` = 0 (``det[-1]`` = 0). The blanker keeps the above-threshold bits of the
+last 16 samples and the previous ``det``, and a load clears neither. Both are kept per window (reset at each window start,
+17 bits) and in total (32 bits, saturating, reset only by a reset). A window is over the
+blanking limit when ``256 x BLANKED_window > LIMIT x 2^WIN``.
+
+Notch stages
+~~~~~~~~~~~~
+
+The chain between the delay line and the requantizer carries 12-bit signed I/Q words
+with four fractional bits: a sample ``(I, Q)`` that leaves the delay line enters stage 1
+as ``(16 I, 16 Q)``. Each stage has a complex zero ``z`` (16-bit I/Q words, two's
+complement, 14 fractional bits, so 0x4000 is 1.0), a complex state ``y1`` (22-bit I/Q
+words) and a mode: off (0), monitor (1), auto (2) or forced (3).
+
+All products below are complex: ``(a ⊗ b)`` has real part ``aI bI - aQ bQ`` and imaginary
+part ``aI bQ + aQ bI``, and ``conj(b) = (bI, -bQ)``. Shifts apply to each part, ``a >>> k``
+is ``floor(a / 2^k)``, and ``sat_b(a)`` clamps each part to ``b``-bit two's complement.
+Every intermediate value is an exact integer.
+
+At its step a stage takes the input word ``x`` and its blank flag, and with ``y1p`` the
+``y1`` left by its previous step computes:
+
+::
+
+   w   = (z ⊗ y1p) >>> 14
+   wm  = w >>> M
+   xe  = blanked ? sat12(wm) : x
+   y1  = sat22(xe + w - wm)
+   e   = blanked ? 0 : sat12(xe - wm)
+   p   = e ⊗ conj(y1p)
+   z  <- sat16(z + ((p << 14) >>> (MU + M + Pexp)))    (mode not off, sample not blanked)
+
+On a blanked sample the stage coasts: ``y1`` rotates on at the interferer's frequency, the
+output is 0 and ``z`` holds. In mode off ``z`` is held at 0, so ``y1 = x`` and ``e = x``.
+
+The stage output register takes ``e`` while the stage is engaged and ``x`` otherwise, with
+the blank flag, and a *filtered* flag that is the incoming flag (0 into stage 1) or'ed
+with the stage's engaged state. Stage 2 takes stage 1's output register as its input
+``x``.
+
+Powers. Each stage sums ``xI^2 + xQ^2`` (input) and ``eI^2 + eQ^2`` (output) over its
+steps of the window in 40-bit sums, skipping blanked samples (``x`` here is the stage's
+input word, before the coast). The window means are ``P_in = S_in >> WIN`` and
+``P_out = S_out >> WIN`` (24 bits). At each window end ``Pexp`` becomes
+``floor(log2(P_in))``, or 0 when ``P_in`` is 0. ``Pexp`` is 15 after a reset and after a
+load that turns the stage on from off.
+
+Engaged state. Forced mode is always engaged, off and monitor never are. In auto mode, at
+each window end:
+
+* a stage that is not engaged engages when ``16 S_in > R_ON x S_out``;
+* an engaged stage counts the window in its hold count when ``16 S_in < R_OFF x S_out``,
+  and clears the hold count otherwise; when the hold count reaches ``H`` the stage
+  releases and the hold count clears.
+
+``R_ON`` and ``R_OFF`` are unsigned Q4.4. An engage or release in auto mode raises the
+stage's event. Changes of the engaged state caused by a load raise none.
+
+Saturation of ``z``, ``y1`` or ``e`` sets the stage's sticky saturation flags.
+
+Requantizer and select
+~~~~~~~~~~~~~~~~~~~~~~
+
+The requantizer takes stage 2's output word ``c`` and the gain index ``g`` (0 to 63) and
+computes, for each part,
+
+``q = sat4((c x G[g mod 8] x 2^(g div 8) + 2^14) >>> 15)``
+
+with ``G`` = 128, 140, 152, 166, 181, 197, 215, 235, that is ``round(128 x 2^(i/8))``.
+``g`` = 32 is unity gain (``q`` equals the sample for an unfiltered word) and each step
+is 2^(1/8). Saturation of ``q`` sets a sticky flag.
+
+At the select step the output is ``q`` when the sample's filtered flag is set, and
+otherwise the sample as it left the delay line (``(0, 0)`` when blanked), delayed to the
+same step. So while no stage is engaged the output is the raw sample with blanking
+applied, and a stage that engages or releases never moves a sample in time.
+
+Gain control. In fixed mode (GAIN_AUTO = 0) ``g`` is GAIN. In automatic mode the
+requantizer sums ``|qI| + |qQ|`` over its steps of the window (``A``), whether or not
+the select uses ``q``, and at each window end, with ``A16 = (16 A) >> WIN``:
+
+* if a stage engaged or released at this window end, ``g`` jumps by
+  ``J = (LG(S_in) - LG(S_out)) >>> 1`` of that stage, up for an engage and down for a
+  release, both stages' jumps added, and the band test below is skipped;
+* otherwise ``g`` rises by 1 when ``A16 < LOW``, falls by 1 when ``A16 > HIGH``, and
+  stays otherwise.
+
+``g`` saturates at 0 and 63. ``LG(x)`` is a log in eighths of an octave: 0 for
+``x`` = 0, else ``8 e + f`` with ``e = floor(log2 x)`` and ``f`` the three bits of ``x``
+below its leading one (``floor(x x 8 / 2^e) - 8``). So ``J`` is four steps per octave of
+the stage's power ratio. At a load ``g`` becomes GAIN when the new set is in fixed mode,
+or when it is in automatic mode and the previous set was not; otherwise ``g`` is kept.
+
+Configuration crossing
+~~~~~~~~~~~~~~~~~~~~~~
+
+Firmware writes the IMF registers in any order; they have no effect until IMF_APPLY is
+written. A write to IMF_APPLY copies every IMF configuration register into the applied
+set, with the next 4-bit apply sequence number (1 for the first apply after a core
+reset, wrapping from 15 to 0). A later apply overwrites the applied set, whether or not
+the earlier one has been sent.
+
+The core side sends the applied set to the sample side by a four-phase request and
+acknowledge through two-flop synchronizers. It starts a transfer when it is idle and
+either an apply has not yet been sent or the sample side reports that it is not loaded
+(its *loaded* level, synchronized). The bundle flops hold still from the request until
+the acknowledge has returned, so a bundle is never applied in part. An apply written
+while a transfer is in flight is sent after that transfer ends, and only the latest
+applied set is sent. While the sample side is not loaded the core side sends the applied
+set again without being asked (after a core reset, the applied set is the registers'
+reset values with sequence number 0).
+
+The sample side loads a bundle at the first step after it sees the request, and only at
+a step, so with the sample clock stopped or no valid samples an apply stays pending. The
+loaded set is in effect from that step (the *load step*) on, for every part: at the load
+step the blanker uses it on sample ``n``, stage 1 on sample ``n - 16``, and so on. At the
+load the sample side:
+
+* starts window 0 at the load step;
+* sets ``T`` to THR;
+* for each stage turned on from off, sets ``z`` to the stage's Z register, ``y1`` to 0,
+  ``Pexp`` to 15 and the hold count to 0; a stage turned off gets ``z = 0``,
+  ``y1 = 0``; a forced stage is engaged and an off or monitor stage is not; an auto stage
+  keeps its engaged state and hold count;
+* sets ``g`` as given under Gain control;
+* clears the sticky saturation flags when IMF_CTRL.CLEAR_FLAGS is set in the set;
+* records the set's sequence number and the output count at the load step minus 19,
+  modulo 2^32 (the output sample emitted at the load step, or a wrapped negative value
+  while the pipeline fills), and sets *loaded*.
+
+Status crossing
+~~~~~~~~~~~~~~~
+
+At each window end the sample side captures a status bundle, if the previous bundle's
+handshake has finished, and sends it to the core side by the same kind of handshake. A
+window end whose bundle cannot be captured is skipped, and the next bundle carries the
+number of windows skipped since the previous bundle (8 bits, saturating). Events (a stage
+engaged, a stage released, a window over the blanking limit) are sticky on the sample
+side until a bundle carries them, so a skipped window loses none, also while the core is
+in reset.
+
+The bundle holds the values of the window that ended: the window count (windows ended
+since reset, including skipped ones), the sequence number in effect and its load output
+count, the loaded flag, each stage's ``z`` after the window's last step, ``P_in``,
+``P_out`` and engaged state after the window end, the threshold ``T`` after the window
+end, the per-window and total blanking counts, ``g`` after the window end and ``A16``,
+the sticky saturation flags, the skipped count and the events.
+
+The core side updates its live status from each bundle as it arrives and raises
+IMF_ENGAGE, IMF_RELEASE and IMF_BLANK_LIMIT from the bundle's events. A read of
+IMF_STAT_WINDOW copies the live status into a read copy, and the other status registers
+return the read copy. So a set read from IMF_STAT_WINDOW on is consistent, and a read
+that stops early holds nothing. Before the first read the read copy is 0.
+
+Registers
+~~~~~~~~~
+
+The IMF registers follow the rules of the register map. A write of a value out of range
+gets SLVERR and changes nothing. The configuration registers (0x4000 to 0x4020) take
+effect only through IMF_APPLY.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - fields
+   * - 0x4000
+     - IMF_CTRL
+     - W
+     - [0] BLANK_EN, [1] BLANK_ADAPT, [3:2] stage 1 mode, [5:4] stage 2 mode, [6] GAIN_AUTO, [11:8] WIN (6 to 16), [31] CLEAR_FLAGS; reset 0x0000_0A00
+   * - 0x4004
+     - IMF_BLANK
+     - W
+     - [4:0] W (1 to 16), [12:8] N (1 to W), [19:16] PRE (0 to 15), [31:24] POST; reset 0x1004_0408
+   * - 0x4008
+     - IMF_BLANK_THR
+     - W
+     - [11:0] THR, [21:16] K (9 to 63); reset 0x0018_0100
+   * - 0x400C
+     - IMF_BLANK_LIMIT
+     - W
+     - [7:0] LIMIT in 1/256 of a window; reset 0x0000_0020
+   * - 0x4010
+     - IMF_N1_CFG
+     - W
+     - stage 1: [3:0] M (2 to 9), [7:4] MU, [11:8] H (1 to 15), [23:16] R_ON (0x10 or more), [31:24] R_OFF (0x10 to R_ON); reset 0x1830_0426
+   * - 0x4014
+     - IMF_N1_Z
+     - W
+     - stage 1 start zero: [15:0] real, [31:16] imaginary; reset 0x0000_4000
+   * - 0x4018
+     - IMF_N2_CFG
+     - W
+     - stage 2, as IMF_N1_CFG; reset 0x1830_0426
+   * - 0x401C
+     - IMF_N2_Z
+     - W
+     - stage 2 start zero; reset 0x0000_4000
+   * - 0x4020
+     - IMF_GAIN
+     - W
+     - [5:0] GAIN (0 to 63), [15:8] LOW, [23:16] HIGH (at least LOW + (LOW >> 3) + 2); reset 0x0050_3820
+   * - 0x4030
+     - IMF_APPLY
+     - WO
+     - any write copies 0x4000 to 0x4020 into the applied set and sends it
+   * - 0x4034
+     - IMF_APPLY_STATUS
+     - RO
+     - [3:0] sequence number of the last apply, [4] BUSY: the applied set has not yet been loaded by the sample side
+   * - 0x4040
+     - IMF_STAT_WINDOW
+     - RO
+     - window count; a read first copies the live status into the read copy
+   * - 0x4044
+     - IMF_STAT_APPLY
+     - RO
+     - [3:0] sequence number in effect, [4] loaded, [15:8] windows skipped before this bundle
+   * - 0x4048
+     - IMF_STAT_APPLY_COUNT
+     - RO
+     - output count at the load step minus 19, modulo 2^32
+   * - 0x404C
+     - IMF_STAT_N1_Z
+     - RO
+     - stage 1 ``z``: [15:0] real, [31:16] imaginary
+   * - 0x4050
+     - IMF_STAT_N1_PIN
+     - RO
+     - [23:0] stage 1 ``P_in``
+   * - 0x4054
+     - IMF_STAT_N1_POUT
+     - RO
+     - [23:0] stage 1 ``P_out``
+   * - 0x4058
+     - IMF_STAT_N2_Z
+     - RO
+     - stage 2 ``z``
+   * - 0x405C
+     - IMF_STAT_N2_PIN
+     - RO
+     - [23:0] stage 2 ``P_in``
+   * - 0x4060
+     - IMF_STAT_N2_POUT
+     - RO
+     - [23:0] stage 2 ``P_out``
+   * - 0x4064
+     - IMF_STAT_GAIN
+     - RO
+     - [0] stage 1 engaged, [1] stage 2 engaged, [13:8] ``g``, [31:16] ``A16``
+   * - 0x4068
+     - IMF_STAT_THR
+     - RO
+     - [11:0] ``T``
+   * - 0x406C
+     - IMF_STAT_BLANKED
+     - RO
+     - [16:0] blanked samples in the window
+   * - 0x4070
+     - IMF_STAT_PULSES
+     - RO
+     - [16:0] pulses in the window
+   * - 0x4074
+     - IMF_STAT_BLANKED_TOTAL
+     - RO
+     - blanked samples since reset, saturating
+   * - 0x4078
+     - IMF_STAT_PULSES_TOTAL
+     - RO
+     - pulses since reset, saturating
+   * - 0x407C
+     - IMF_STAT_FLAGS
+     - RO
+     - sticky: [0] stage 1 ``z``, [1] stage 1 ``y1``, [2] stage 1 ``e``, [3] stage 2 ``z``, [4] stage 2 ``y1``, [5] stage 2 ``e``, [6] requantizer saturated
+
+The reset values give blanking off, both stages off, fixed unity gain and ``WIN`` = 10.
+The stage fields decode as ``M`` = 6, ``MU`` = 2, ``H`` = 4, ``R_ON`` = 3.0 and
+``R_OFF`` = 1.5, the blanker fields as ``W`` = 8, ``N`` = 4, ``PRE`` = 4, ``POST`` = 16,
+``THR`` = 256 (``m`` above 16) and ``K`` = 24, and the gain band as 56 to 80 sixteenths.
+
+Interrupts 11 to 13 (see Interrupts) come from the status bundles: IMF_ENGAGE when a
+bundle reports an engage of either stage, IMF_RELEASE for a release and IMF_BLANK_LIMIT
+for a window over the blanking limit.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - IMF_APPLY while a transfer is in flight
+     - the new applied set is sent after the transfer ends; of several such applies only the last is sent
+   * - register write while a transfer is in flight
+     - no effect on the transfer, which carries the applied set
+   * - load in the step that ends a window
+     - the load wins: the window ends without window-end processing and window 0 starts at the load step
+   * - sample reset in mid-transfer
+     - the sample side drops its acknowledge and returns to the reset state, not loaded; the core side finishes the handshake when the acknowledge falls and sends the applied set again
+   * - core reset in mid-transfer
+     - both sides return to reset (the sample side through its copy of the core reset); the applied set is the reset values
+   * - status read across a window end
+     - the read copy taken at the IMF_STAT_WINDOW read stays until the next such read; a bundle that arrives meanwhile updates only the live status
+   * - status bundle against a W1C of its interrupt bit
+     - the event wins
+   * - IMF_APPLY and an IMF register write in one cycle
+     - cannot meet: only one write is outstanding
+
 Register map
 ------------
 
@@ -288,6 +721,10 @@ registers read 0, "RO" registers ignore writes with OKAY. Reset values are 0 unl
      - acquisition
      - 
      - see Acquisition registers
+   * - 0x4000 to 0x40FF
+     - interference mitigation
+     - 
+     - see Interference mitigation, Registers
 
 Addresses of channels at or above ``CHANNELS`` are unmapped.
 
@@ -1083,6 +1520,15 @@ the same bit meet in one cycle the event wins and the bit stays set. ``irq`` is 
    * - 10
      - FFT_SAT
      - an FFT stage saturated
+   * - 11
+     - IMF_ENGAGE
+     - a status bundle reported that a notch stage engaged
+   * - 12
+     - IMF_RELEASE
+     - a status bundle reported that a notch stage released
+   * - 13
+     - IMF_BLANK_LIMIT
+     - a status bundle reported a window over the blanking limit
 
 Where requests meet
 -------------------
