@@ -195,7 +195,7 @@ Windows
 ~~~~~~~
 
 The adaptive parts work on windows of ``2^WIN`` steps. Window 0 starts at step 0 after a
-reset and at the first step after each load (see Configuration crossing), and window
+reset and at each load step (see Configuration crossing), and window
 ``w + 1`` starts right after window ``w``. A load ends the running window without any
 window-end processing. Each window sum below collects the values that its part
 produces at the steps of the window, whatever sample that part is working on.
@@ -223,7 +223,9 @@ as not above.
 
 Sample ``j`` is blanked when ``det[t]`` = 1 for some ``t`` from ``j - POST`` to
 ``j + PRE``. ``PRE`` is below ``D``, so the decision for sample ``j`` is complete when it
-leaves the delay line at step ``j + 16``. A blanked sample leaves the delay line as
+leaves the delay line at step ``j + 16``. It uses the ``PRE`` and ``POST`` in effect at
+that step over the detections as they were made at their own steps. The zero samples
+that leave the delay line while it fills are never blanked. A blanked sample leaves the delay line as
 ``(0, 0)`` with its blank flag set, and the flag travels with it to the output.
 
 In fixed mode (BLANK_ADAPT = 0) ``T`` is THR. In adaptive mode ``T`` starts at THR at
@@ -296,7 +298,10 @@ each window end:
 ``R_ON`` and ``R_OFF`` are unsigned Q4.4. An engage or release in auto mode raises the
 stage's event. Changes of the engaged state caused by a load raise none.
 
-Saturation of ``z``, ``y1`` or ``e`` sets the stage's sticky saturation flags.
+Saturation of ``z`` (only at an update), ``y1``, or ``e`` (only on a sample that is not
+blanked) sets the stage's sticky saturation flags. The clamp of ``wm`` on a blanked
+sample sets none. ``Pexp`` is updated at every window end in every mode, and the hold
+count changes only in auto mode.
 
 Requantizer and select
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -308,7 +313,7 @@ computes, for each part,
 
 with ``G`` = 128, 140, 152, 166, 181, 197, 215, 235, that is ``round(128 x 2^(i/8))``.
 ``g`` = 32 is unity gain (``q`` equals the sample for an unfiltered word) and each step
-is 2^(1/8). Saturation of ``q`` sets a sticky flag.
+is 2^(1/8). Saturation of ``q`` sets a sticky flag, whether or not the select uses ``q``.
 
 At the select step the output is ``q`` when the sample's filtered flag is set, and
 otherwise the sample as it left the delay line (``(0, 0)`` when blanked), delayed to the
@@ -325,7 +330,7 @@ the select uses ``q``, and at each window end, with ``A16 = (16 A) >> WIN``:
 * otherwise ``g`` rises by 1 when ``A16 < LOW``, falls by 1 when ``A16 > HIGH``, and
   stays otherwise.
 
-``g`` saturates at 0 and 63. ``LG(x)`` is a log in eighths of an octave: 0 for
+The jumps of both stages are added and ``g`` is then clamped once to 0 to 63. ``LG(x)`` is a log in eighths of an octave: 0 for
 ``x`` = 0, else ``8 e + f`` with ``e = floor(log2 x)`` and ``f`` the three bits of ``x``
 below its leading one (``floor(x x 8 / 2^e) - 8``). So ``J`` is four steps per octave of
 the stage's power ratio. At a load ``g`` becomes GAIN when the new set is in fixed mode,
@@ -353,8 +358,12 @@ reset values with sequence number 0).
 The sample side loads a bundle at the first step after it sees the request, and only at
 a step, so with the sample clock stopped or no valid samples an apply stays pending. The
 loaded set is in effect from that step (the *load step*) on, for every part: at the load
-step the blanker uses it on sample ``n``, stage 1 on sample ``n - 16``, and so on. At the
-load the sample side:
+step the blanker uses it on sample ``n``, stage 1 on sample ``n - 16``, and so on. What the
+load sets below is in place before the load step's own work, so the load step already
+runs with it. A value that the load keeps (an auto stage's engaged state and hold count,
+``Pexp``, a kept ``g``) follows the window-end rule, so after a window end at step ``s``
+and a load at ``s + 1`` it still has its old value at ``s + 1``. At the load the sample
+side:
 
 * starts window 0 at the load step;
 * sets ``T`` to THR;
@@ -364,9 +373,9 @@ load the sample side:
   keeps its engaged state and hold count;
 * sets ``g`` as given under Gain control;
 * clears the sticky saturation flags when IMF_CTRL.CLEAR_FLAGS is set in the set;
-* records the set's sequence number and the output count at the load step minus 19,
-  modulo 2^32 (the output sample emitted at the load step, or a wrapped negative value
-  while the pipeline fills), and sets *loaded*.
+* records the set's sequence number and the load step's index ``n`` minus 19, modulo
+  2^32 (the output sample emitted at the load step, or a wrapped negative value while the
+  pipeline fills), and sets *loaded*.
 
 Status crossing
 ~~~~~~~~~~~~~~~
@@ -376,15 +385,19 @@ handshake has finished, and sends it to the core side by the same kind of handsh
 window end whose bundle cannot be captured is skipped, and the next bundle carries the
 number of windows skipped since the previous bundle (8 bits, saturating). Events (a stage
 engaged, a stage released, a window over the blanking limit) are sticky on the sample
-side until a bundle carries them, so a skipped window loses none, also while the core is
-in reset.
+side until a bundle carries them, so a skipped window loses none. A core reset resets the
+sample side too, so events not yet carried are discarded with the rest of the core's
+interrupt state, and none can arise while the core is in reset, because the reset
+configuration has every stage off and blanking disabled. The window count counts window
+ends since reset modulo 2^32, skipped ones included; a window cut short by a load is not
+counted and sends no bundle.
 
-The bundle holds the values of the window that ended: the window count (windows ended
-since reset, including skipped ones), the sequence number in effect and its load output
-count, the loaded flag, each stage's ``z`` after the window's last step, ``P_in``,
-``P_out`` and engaged state after the window end, the threshold ``T`` after the window
-end, the per-window and total blanking counts, ``g`` after the window end and ``A16``,
-the sticky saturation flags, the skipped count and the events.
+The bundle is captured at step ``s + 1`` after a window end at step ``s``. It holds the
+values of the window that ended: the window count, the sequence number in effect and its
+load record, the loaded flag, each stage's ``z`` after step ``s``, ``P_in`` and ``P_out``,
+the per-window and total blanking counts and the sticky saturation flags as they stand
+after step ``s``, the window-end values of ``T``, the engaged states and ``g`` (before a
+load in step ``s + 1`` changes them), ``A16``, the skipped count and the events.
 
 The core side updates its live status from each bundle as it arrives and raises
 IMF_ENGAGE, IMF_RELEASE and IMF_BLANK_LIMIT from the bundle's events. A read of
@@ -409,7 +422,7 @@ effect only through IMF_APPLY.
    * - 0x4000
      - IMF_CTRL
      - W
-     - [0] BLANK_EN, [1] BLANK_ADAPT, [3:2] stage 1 mode, [5:4] stage 2 mode, [6] GAIN_AUTO, [11:8] WIN (6 to 16), [31] CLEAR_FLAGS; reset 0x0000_0A00
+     - [0] BLANK_EN, [1] BLANK_ADAPT, [3:2] stage 1 mode, [5:4] stage 2 mode, [6] GAIN_AUTO, [12:8] WIN (6 to 16), [31] CLEAR_FLAGS; reset 0x0000_0A00
    * - 0x4004
      - IMF_BLANK
      - W
@@ -548,6 +561,121 @@ Where requests meet
      - the event wins
    * - IMF_APPLY and an IMF register write in one cycle
      - cannot meet: only one write is outstanding
+
+Interference test stimulus
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interference tests of the top-level testbench make their interference in the IF
+synthesis of the reference model. Noise, satellites and interferers are summed as
+complex values, scaled by the gain of a slow AGC and converted by a 4-bit ADC that
+rounds to the nearest integer and clips to -8 to 7 on each part.
+
+The AGC holds the continuous part of the input, which is the noise and every CW that is
+on, at ``sigma`` = 2 LSB per part. It does not see the pulses, because a real front
+end's AGC is far too slow to follow them, so pulses clip at full scale. A CW at a JNR of
+``J`` (as a power ratio) therefore leaves the noise at ``2 / sqrt(1 + J)`` LSB per part.
+A level step of the whole input, which the AGC has not yet followed, can be applied on
+top of this.
+
+The JNR of an interferer is its power over the noise power in the sampled band, which
+is ``2 sigma_n^2`` for complex noise of ``sigma_n`` per part. For a pulse train it is
+the power while a pulse is on. The interferers are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - interferer
+     - settings
+   * - CW
+     - offset from the IF, JNR, optional linear sweep (rate in Hz/s and a span, after which it starts again)
+   * - pulse train
+     - carrier offset from the IF, JNR, width, period and a jitter of the period (uniform, either sign); every pulse has a random phase
+
+The interferers' random draws use a stream of their own from the model's generator, so
+a seed gives the same noise and satellites with or without a jammer, and the tests can
+compare the two runs directly.
+
+Expected losses. The table gives the C/N0 loss of the ADC for a weak signal at each
+stimulus the tests use, computed before any test run by numerical integration. For one
+part of the input with mean ``mu`` (the interferer's instantaneous value) and Gaussian
+noise of ``sigma_n``, the mean output, mean square output and slope of the mean output
+are exact sums over the 15 thresholds. They are averaged over the phase of the
+interferer (4096 phases, or a grid of 512 by 512 for two tones at unrelated
+frequencies). The signal gain ``g`` is the mean slope, and the loss is
+``-10 log10(g^2 sigma_n^2 / P)`` with ``P`` one of:
+
+* ADC alone: the mean output variance about the mean output at each phase, so the
+  interferer and its deterministic products are not counted;
+* mitigation off: the mean square output, with the interferer's output counted as white
+  noise;
+* ideal notch: the mean square output less the power of the interferer's fundamental,
+  which is the interferer removed after quantization, its harmonics and
+  intermodulation products left in and counted as white noise;
+* ideal blanker (pulses): the samples of the blanked fraction set to zero and the rest
+  as without pulses.
+
+The pulse row is for 50 us pulses every 500 us (10 % duty, 8000 samples at 16 MSPS),
+where ``PRE + POST`` = 20 samples of guard make a blanked fraction of 0.1025. The program
+``dv/model/kap_adc_loss.py`` prints the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - interference
+     - JNR (dB)
+     - ``sigma_n`` (LSB)
+     - ADC alone (dB)
+     - mitigation off (dB)
+     - ideal notch or blanker (dB)
+   * - none
+     - 
+     - 2.000
+     - 0.09
+     - 0.09
+     - 0.09
+   * - one CW
+     - 12
+     - 0.487
+     - 1.30
+     - 12.34
+     - 1.30
+   * - two CWs
+     - 12 each
+     - 0.350
+     - 2.25
+     - 15.26
+     - 2.26
+   * - one CW
+     - 15
+     - 0.350
+     - 2.20
+     - 15.10
+     - 2.21
+   * - one CW
+     - 20
+     - 0.199
+     - 4.30
+     - 19.84
+     - 4.67
+   * - pulses, 10 % duty
+     - 30
+     - 2.000
+     - 0.52
+     - 4.45
+     - 0.56
+
+The tests compare each run with the same seed without the interferer, so the figure to
+read against is the difference to the first row. With an ideal notch a CW at 15 dB costs
+2.1 dB and two CWs at 12 dB cost 2.2 dB, which leaves about 0.8 dB of the tests' 3 dB for
+the notch stages and the requantizer. At 20 dB even an ideal notch leaves 4.6 dB, so
+the 20 dB test judges the gain control and not C/N0. Pulses with an ideal blanker cost
+``10 log10(1 / (1 - 0.1025))`` = 0.47 dB.
+
+Two effects are left out of the table. The requantizer converts noise held inside the
+default gain band (``A16`` from 56 to 80, about 2.2 to 3.2 LSB per part) with a further
+loss of 0.05 to 0.07 dB. A CW close to the signal's carrier is despread by the code's
+spectrum rather than as white noise, which makes it up to ``10 log10(f_s T_c)`` = 11.9 dB
+worse at 16 MSPS than the mitigation-off column says, so that column is the best case.
 
 Register map
 ------------
