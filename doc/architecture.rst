@@ -34,6 +34,8 @@ Units
      - job
    * - ``kap_sp``
      - capture, packing into 8-sample blocks, async FIFO, drop counting, 48-bit sample counter, era, block bus
+   * - ``kap_imf``
+     - interference mitigation between capture and packing: blanker, two notch stages, requantizer, output select, configuration and status crossings
    * - ``kap_corr``
      - one pass per block, one channel per cycle, 8 lanes: carrier and code NCOs, epoch split, E/P/L/N sums, landings, loop update application, latch capture, dumps
    * - ``kap_cgen``
@@ -102,6 +104,55 @@ the number of lost blocks is unknown, and the core treats it like a sample-domai
 the era advances and nothing is added to the sample count. A start that is pending when
 the era changes is dropped at its slot with START_LATE, because its ``T_start`` was
 given in the old era's count.
+
+Interference mitigation
+-----------------------
+
+``kap_imf`` sits in the sample domain between the capture register of ``kap_sp`` and
+its packing. The capture register leaves ``kap_sp`` on ``sp_cap_valid``, ``sp_cap_i``
+and ``sp_cap_q``, and the mitigated samples come back on ``imf_valid``, ``imf_i`` and
+``imf_q`` 19 valid samples later. The registers live in the host, so the unit has two
+crossings of its own: the applied configuration goes from the core to the sample side,
+and a status bundle comes back at each window end.
+
+Both crossings are instances of ``kap_imf_xfer``, a four-phase request and acknowledge
+in which only the request and the acknowledge pass through a ``kap_sync_bit``. The
+bundle flops are loaded only when the crossing is idle and hold until the acknowledge
+has come back and fallen again, so the destination always reads a settled bundle and
+the bundle itself is never synchronized. The constraints bound the path from the bundle
+flops to the destination clock to one destination period (one sample period for the
+configuration, one core period for the status), which is less than the two flops the
+request has to pass. The bundle flops have no reset, because a reset of one side in
+mid-transfer must not hand the other side a half-cleared bundle. One configuration
+transfer takes about four sample clocks and four core clocks, plus the wait for the
+valid sample at which the sample side loads it.
+
+``kap_imf_cfg_core`` keeps a single flag for an apply that has not been sent. It sends
+whenever the crossing is idle and either that flag is set or the sample side's loaded
+level, synchronized to the core clock, is low. After a reset of the sample side the
+applied set therefore goes out again by itself, and after a core reset the register
+reset values go out with sequence number 0. The bundle is taken from the applied set at
+the moment of the send, so of several applies written during one transfer only the last
+is sent. The status crossing runs the other way. The core takes each bundle in the cycle
+it sees the request and keeps it as the live status (``imf_stat``), with a one-cycle
+``imf_stat_valid``.
+
+In the host, ``kap_host_imf`` holds the nine configuration registers, the applied set
+and the read copy of the status. The register block asks it whether a write's address
+is listed and its value in range, and refuses the write with SLVERR otherwise, so an
+out-of-range value never reaches a register. A write of IMF_APPLY copies the registers
+and the next sequence number into the applied set and pulses ``host_imf_apply`` in the
+following cycle. BUSY in IMF_APPLY_STATUS stays high from that pulse until the transfer
+has finished and the sample side reports loaded. A read of IMF_STAT_WINDOW samples the
+live status into the read copy in the same cycle in which it samples the word it
+returns, so the window count read always matches the copy. The interrupt bits
+IMF_ENGAGE, IMF_RELEASE and IMF_BLANK_LIMIT are set from the events of each bundle in
+its arrival cycle.
+
+For example, firmware that turns on stage 1 writes IMF_N1_CFG, IMF_N1_Z and IMF_CTRL,
+then IMF_APPLY, and polls IMF_APPLY_STATUS until BUSY is low. The first status bundle
+after that carries the new sequence number in IMF_STAT_APPLY and the output count of
+the load step in IMF_STAT_APPLY_COUNT.
 
 Acquisition ownership
 ---------------------

@@ -38,6 +38,7 @@ module kap_bbp #(
 );
 
   `include "kap_defs.vh"
+  `include "kap_imf.vh"
 
   // Resets
   wire rst_core_sync_n;
@@ -69,6 +70,19 @@ module kap_bbp #(
   wire [                     31:0] sp_drop_blocks;
   wire [                      3:0] sp_era;
   wire                             sp_overflow_event;
+
+  // Interference mitigation
+  wire                             sp_cap_valid;
+  wire [                      3:0] sp_cap_i;
+  wire [                      3:0] sp_cap_q;
+  wire                             imf_valid;
+  wire [                      3:0] imf_i;
+  wire [                      3:0] imf_q;
+  wire                             host_imf_apply;
+  wire [            IMF_CFG_W-1:0] host_imf_set;
+  wire                             imf_busy;
+  wire                             imf_stat_valid;
+  wire [           IMF_STAT_W-1:0] imf_stat;
 
   // Commits
   wire                             host_commit_valid;
@@ -195,6 +209,12 @@ module kap_bbp #(
       .sample_valid      (sample_valid),
       .sample_i          (sample_i),
       .sample_q          (sample_q),
+      .sp_cap_valid      (sp_cap_valid),
+      .sp_cap_i          (sp_cap_i),
+      .sp_cap_q          (sp_cap_q),
+      .imf_valid         (imf_valid),
+      .imf_i             (imf_i),
+      .imf_q             (imf_q),
       .clk_core          (clk_core),
       .rst_core_n        (rst_core_sync_n),
       .sp_blk_corr_valid (sp_blk_corr_valid),
@@ -210,6 +230,24 @@ module kap_bbp #(
       .sp_drop_blocks    (sp_drop_blocks),
       .sp_era            (sp_era),
       .sp_overflow_event (sp_overflow_event)
+  );
+
+  kap_imf u_imf (
+      .clk_sample    (clk_sample),
+      .rst_sample_n  (rst_sample_sync_n),
+      .sp_cap_valid  (sp_cap_valid),
+      .sp_cap_i      (sp_cap_i),
+      .sp_cap_q      (sp_cap_q),
+      .imf_valid     (imf_valid),
+      .imf_i         (imf_i),
+      .imf_q         (imf_q),
+      .clk_core      (clk_core),
+      .rst_core_n    (rst_core_sync_n),
+      .host_imf_apply(host_imf_apply),
+      .host_imf_set  (host_imf_set),
+      .imf_busy      (imf_busy),
+      .imf_stat_valid(imf_stat_valid),
+      .imf_stat      (imf_stat)
   );
 
   kap_corr #(
@@ -434,7 +472,12 @@ module kap_bbp #(
       .acqseq_reg_err      (acqseq_reg_err),
       .acqseq_evt_done     (acqseq_evt_done),
       .acqseq_evt_result   (acqseq_evt_result),
-      .acqseq_evt_sat      (acqseq_evt_sat)
+      .acqseq_evt_sat      (acqseq_evt_sat),
+      .host_imf_apply      (host_imf_apply),
+      .host_imf_set        (host_imf_set),
+      .imf_busy            (imf_busy),
+      .imf_stat_valid      (imf_stat_valid),
+      .imf_stat            (imf_stat)
   );
 
   // Acquisition front end to sequencer

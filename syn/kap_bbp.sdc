@@ -40,8 +40,9 @@ set_false_path -from [get_ports {rst_core_n rst_sample_n}]
 
 # Sample FIFO crossing
 #
-# Only the sample FIFO (kap_async_fifo in kap_sp) and its synchronizers carry
-# signals between clk_sample and clk_core. The two clocks come from unrelated
+# The sample FIFO (kap_async_fifo in kap_sp) and the two bundle crossings of
+# kap_imf, with their synchronizers, are the only logic that carries signals
+# between clk_sample and clk_core. The two clocks come from unrelated
 # sources, so we bound each crossing path to one core period of data path
 # instead of a clock relation. That keeps the Gray code and the stored word
 # from skewing by more than one read clock at the synchronizer inputs.
@@ -85,6 +86,40 @@ set sample_reset_syncs [get_cells [list \
     u_sp/u_core_rst_sync.stage* \
     $sample_fifo.u_wr_rst.stage*]]
 set_false_path -from [get_clocks clk_core] -to $sample_reset_syncs
+
+# Interference mitigation crossings
+#
+# The configuration bundle (core to sample) and the status bundle (sample to
+# core) cross in kap_imf_xfer by a four-phase handshake. A bundle's flops hold
+# still from the request until the acknowledge has come back, and the request
+# passes two flops of the destination clock, so a bundle path shorter than one
+# destination period is settled before its request can be seen. The status
+# bundle goes straight into core flops and gets one core period. The
+# configuration bundle gets one sample period, because the datapath uses the
+# set in the arithmetic of its load step. The request, the acknowledge and the
+# loaded level get one core period into their first synchronizer flops.
+set imf u_imf
+
+set imf_into_sample [get_cells [list \
+    $imf/u_cfg_xfer.u_req_sync.chain\[0\]* \
+    $imf/u_stat_xfer.u_ack_sync.chain\[0\]*]]
+set imf_into_core [get_cells [list \
+    $imf/u_stat_xfer.u_req_sync.chain\[0\]* \
+    $imf/u_cfg_xfer.u_ack_sync.chain\[0\]* \
+    $imf/u_cfg_core.u_loaded_sync.chain\[0\]*]]
+
+set_max_delay -ignore_clock_latency $core_period \
+    -from [get_clocks clk_core] -to $imf_into_sample
+set_max_delay -ignore_clock_latency $core_period \
+    -from [get_clocks clk_sample] -to $imf_into_core
+set_max_delay -ignore_clock_latency $sample_period \
+    -from [get_cells $imf/u_cfg_xfer.bundle*] -to [get_clocks clk_sample]
+set_max_delay -ignore_clock_latency $core_period \
+    -from [get_cells $imf/u_stat_xfer.bundle*] -to [get_clocks clk_core]
+
+# kap_imf makes its own clk_sample copy of the core reset, with the same
+# exception as the pairs in kap_sp
+set_false_path -from [get_clocks clk_core] -to [get_cells $imf/u_core_rst_sync.stage*]
 
 # No set_clock_groups: every path between the two clocks is one of those above,
 # and a clock group would hide a new crossing that someone adds without a

@@ -1,7 +1,8 @@
 // Host unit: the AXI4-Lite register port, the latch, the measurement FIFO with
-// its AXI4-Stream master, and the interrupt line. The AXI front end hands
-// single accesses to the register block, which forwards COMMIT to the loop
-// processor and the acquisition range to the sequencer.
+// its AXI4-Stream master, the interference mitigation registers and the
+// interrupt line. The AXI front end hands single accesses to the register
+// block, which forwards COMMIT to the loop processor and the acquisition range
+// to the sequencer.
 module kap_host #(
     parameter CHANNELS      = 64,
     parameter HAS_GLONASS   = 1,
@@ -70,11 +71,17 @@ module kap_host #(
     acqseq_reg_err,
     acqseq_evt_done,
     acqseq_evt_result,
-    acqseq_evt_sat
+    acqseq_evt_sat,
+    host_imf_apply,
+    host_imf_set,
+    imf_busy,
+    imf_stat_valid,
+    imf_stat
 );
 
   `include "kap_defs.vh"
   `include "kap_host.vh"
+  `include "kap_imf.vh"
 
   input wire clk_core;
   input wire rst_core_n;
@@ -140,6 +147,11 @@ module kap_host #(
   input wire acqseq_evt_done;
   input wire acqseq_evt_result;
   input wire acqseq_evt_sat;
+  output wire host_imf_apply;
+  output wire [IMF_CFG_W-1:0] host_imf_set;
+  input wire imf_busy;
+  input wire imf_stat_valid;
+  input wire [IMF_STAT_W-1:0] imf_stat;
 
   // Register accesses
   wire wr_start;
@@ -173,6 +185,17 @@ module kap_host #(
   wire acq_rd_go;
   wire acq_wr_done;
   wire acq_rd_done;
+
+  // Interference mitigation page
+  wire imf_wr_go;
+  wire imf_rd_go;
+  wire imf_wr_mapped;
+  wire imf_wr_in_range;
+  wire imf_rd_mapped;
+  wire [HOST_DATA_W-1:0] imf_rd_value;
+  wire imf_evt_engage;
+  wire imf_evt_release;
+  wire imf_evt_blank_limit;
 
   kap_host_axil u_axil (
       .clk_core      (clk_core),
@@ -266,6 +289,15 @@ module kap_host #(
       .acqseq_evt_done     (acqseq_evt_done),
       .acqseq_evt_result   (acqseq_evt_result),
       .acqseq_evt_sat      (acqseq_evt_sat),
+      .imf_wr_go           (imf_wr_go),
+      .imf_rd_go           (imf_rd_go),
+      .imf_wr_mapped       (imf_wr_mapped),
+      .imf_wr_in_range     (imf_wr_in_range),
+      .imf_rd_mapped       (imf_rd_mapped),
+      .imf_rd_value        (imf_rd_value),
+      .imf_evt_engage      (imf_evt_engage),
+      .imf_evt_release     (imf_evt_release),
+      .imf_evt_blank_limit (imf_evt_blank_limit),
       .irq                 (irq)
   );
 
@@ -322,6 +354,28 @@ module kap_host #(
       .acqseq_reg_ack(acqseq_reg_ack),
       .wr_done       (acq_wr_done),
       .rd_done       (acq_rd_done)
+  );
+
+  kap_host_imf u_imf (
+      .clk_core       (clk_core),
+      .rst_core_n     (rst_core_n),
+      .wr_go          (imf_wr_go),
+      .wr_offset      (wr_addr[HOST_PAGE_OFFSET_W-1:0]),
+      .wr_data        (wr_data),
+      .wr_mapped      (imf_wr_mapped),
+      .wr_in_range    (imf_wr_in_range),
+      .rd_go          (imf_rd_go),
+      .rd_offset      (rd_addr[HOST_PAGE_OFFSET_W-1:0]),
+      .rd_mapped      (imf_rd_mapped),
+      .rd_value       (imf_rd_value),
+      .host_imf_apply (host_imf_apply),
+      .host_imf_set   (host_imf_set),
+      .imf_busy       (imf_busy),
+      .imf_stat_valid (imf_stat_valid),
+      .imf_stat       (imf_stat),
+      .evt_engage     (imf_evt_engage),
+      .evt_release    (imf_evt_release),
+      .evt_blank_limit(imf_evt_blank_limit)
   );
 
 endmodule

@@ -63,6 +63,15 @@ module kap_host_regs #(
     acqseq_evt_done,
     acqseq_evt_result,
     acqseq_evt_sat,
+    imf_wr_go,
+    imf_rd_go,
+    imf_wr_mapped,
+    imf_wr_in_range,
+    imf_rd_mapped,
+    imf_rd_value,
+    imf_evt_engage,
+    imf_evt_release,
+    imf_evt_blank_limit,
     irq
 );
 
@@ -123,6 +132,15 @@ module kap_host_regs #(
   input wire acqseq_evt_done;
   input wire acqseq_evt_result;
   input wire acqseq_evt_sat;
+  output wire imf_wr_go;
+  output wire imf_rd_go;
+  input wire imf_wr_mapped;
+  input wire imf_wr_in_range;
+  input wire imf_rd_mapped;
+  input wire [HOST_DATA_W-1:0] imf_rd_value;
+  input wire imf_evt_engage;
+  input wire imf_evt_release;
+  input wire imf_evt_blank_limit;
   output wire irq;
 
   localparam [KAP_CH_W:0] CHANNEL_LIMIT = CHANNELS[KAP_CH_W:0];
@@ -199,14 +217,16 @@ module kap_host_regs #(
   // Write decode. The AXI front end clears address bits [1:0].
   wire [KAP_ADDR_W-1:0] wr_word = wr_addr;
   wire wr_acq_page = (wr_word[HOST_PAGE_LSB+:HOST_PAGE_W] == HOST_PAGE_ACQ);
+  wire wr_imf_page = (wr_word[HOST_PAGE_LSB+:HOST_PAGE_W] == HOST_PAGE_IMF);
   wire wr_cs = (wr_word[HOST_PAGE_LSB+:HOST_PAGE_W] == HOST_PAGE_CH_STATUS) &&
       (wr_word[HOST_CS_TOP_LSB+:HOST_CS_TOP_W] == {HOST_CS_TOP_W{1'b0}}) &&
       ({1'b0, wr_word[HOST_CS_CH_LSB+:KAP_CH_W]} < CHANNEL_LIMIT);
   wire wr_latch = (wr_word[HOST_PAGE_LSB+:HOST_PAGE_W] == HOST_PAGE_LATCH) &&
       !wr_word[HOST_LR_TOP_BIT] && ({1'b0, wr_word[HOST_LR_CH_LSB+:KAP_CH_W]} < CHANNEL_LIMIT) &&
       (wr_word[HOST_LR_WORD_LSB+:HOST_LR_WORD_W] < HOST_LATCH_WORDS);
-  wire wr_mapped = base_mapped(wr_word) || wr_cs || wr_latch || wr_acq_page;
-  wire wr_bad = !wr_strb_full || !wr_mapped;
+  wire wr_imf = wr_imf_page && imf_wr_mapped;
+  wire wr_mapped = base_mapped(wr_word) || wr_cs || wr_latch || wr_acq_page || wr_imf;
+  wire wr_bad = !wr_strb_full || !wr_mapped || (wr_imf && !imf_wr_in_range);
   wire wr_ok = wr_start && !wr_bad;
   wire commit_go = wr_ok && (wr_word == REG_COMMIT);
 
@@ -340,6 +360,9 @@ module kap_host_regs #(
   // Acquisition range
   assign acq_wr_go   = wr_ok && wr_acq_page;
 
+  // Interference mitigation page
+  assign imf_wr_go   = wr_ok && wr_imf;
+
   // Write completion
   wire wr_done_here = wr_start && !commit_go && !acq_wr_go;
   wire commit_answer = commit_wait_q && loop_commit_done;
@@ -378,6 +401,9 @@ module kap_host_regs #(
     irq_events[IRQ_ACQ_DONE] = acqseq_evt_done;
     irq_events[IRQ_ACQ_RESULT] = acqseq_evt_result;
     irq_events[IRQ_FFT_SAT] = acqseq_evt_sat;
+    irq_events[IRQ_IMF_ENGAGE] = imf_evt_engage;
+    irq_events[IRQ_IMF_RELEASE] = imf_evt_release;
+    irq_events[IRQ_IMF_BLANK_LIMIT] = imf_evt_blank_limit;
   end
 
   wire [IRQ_W-1:0] irq_clear = (wr_ok && (wr_word == REG_IRQ_STATUS)) ? wr_data[IRQ_W-1:0] :
@@ -401,6 +427,7 @@ module kap_host_regs #(
   // Read decode
   wire [KAP_ADDR_W-1:0] rd_word = rd_addr;
   wire rd_acq_page = (rd_word[HOST_PAGE_LSB+:HOST_PAGE_W] == HOST_PAGE_ACQ);
+  wire rd_imf_page = (rd_word[HOST_PAGE_LSB+:HOST_PAGE_W] == HOST_PAGE_IMF);
   wire [KAP_CH_W-1:0] rd_cs_ch = rd_word[HOST_CS_CH_LSB+:KAP_CH_W];
   wire [KAP_CH_W-1:0] rd_lr_ch = rd_word[HOST_LR_CH_LSB+:KAP_CH_W];
   wire rd_cs = (rd_word[HOST_PAGE_LSB+:HOST_PAGE_W] == HOST_PAGE_CH_STATUS) &&
@@ -468,7 +495,11 @@ module kap_host_regs #(
         reg_value[LS_DONE_BIT] = latch_done;
         reg_value[LS_LATE_BIT] = latch_late;
       end
-      default: ;
+      default: begin
+        if (rd_imf_page) begin
+          reg_value = imf_rd_value;
+        end
+      end
     endcase
   end
 
@@ -512,6 +543,8 @@ module kap_host_regs #(
           rd_kind_s2 <= HOST_RD_CH_STATUS;
         end else if (rd_latch) begin
           rd_kind_s2 <= HOST_RD_LATCH;
+        end else if (rd_imf_page && imf_rd_mapped) begin
+          rd_kind_s2 <= HOST_RD_REG;
         end else begin
           rd_kind_s2 <= HOST_RD_ERR;
         end
@@ -527,6 +560,7 @@ module kap_host_regs #(
   assign latch_rd_ch = rd_lr_ch;
   assign latch_rd_word = rd_word[HOST_LR_WORD_LSB+:HOST_LR_WORD_W];
   assign acq_rd_go = rd_start && rd_acq_page;
+  assign imf_rd_go = rd_start && rd_imf_page;
 
   // Second read stage
   reg [HOST_DATA_W-1:0] ch_status_word;

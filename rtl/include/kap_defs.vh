@@ -145,7 +145,10 @@ localparam IRQ_LOCK_CHANGE = 7;
 localparam IRQ_ACQ_DONE = 8;
 localparam IRQ_ACQ_RESULT = 9;
 localparam IRQ_FFT_SAT = 10;
-localparam IRQ_W = 11;
+localparam IRQ_IMF_ENGAGE = 11;
+localparam IRQ_IMF_RELEASE = 12;
+localparam IRQ_IMF_BLANK_LIMIT = 13;
+localparam IRQ_W = 14;
 
 // Register map (byte addresses)
 localparam KAP_ADDR_W = 16;
@@ -190,6 +193,8 @@ localparam [15:0] REG_LATCH_RES_BASE = 16'h2000;
 localparam LATCH_RES_STRIDE_LOG2 = 5;
 localparam [15:0] REG_ACQ_BASE = 16'h3000;
 localparam [15:0] REG_ACQ_END = 16'h3FFF;
+localparam [15:0] REG_IMF_BASE = 16'h4000;
+localparam [15:0] REG_IMF_END = 16'h40FF;
 
 localparam [31:0] KAP_ID_VALUE = 32'h4B41_5042;
 localparam [15:0] KAP_VERSION = 16'h0100;

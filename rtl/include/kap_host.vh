@@ -13,6 +13,7 @@ localparam HOST_PAGE_W = 4;
 localparam [HOST_PAGE_W-1:0] HOST_PAGE_CH_STATUS = 4'h1;
 localparam [HOST_PAGE_W-1:0] HOST_PAGE_LATCH = 4'h2;
 localparam [HOST_PAGE_W-1:0] HOST_PAGE_ACQ = 4'h3;
+localparam [HOST_PAGE_W-1:0] HOST_PAGE_IMF = 4'h4;
 localparam HOST_WORD_LSB = 2;
 localparam HOST_CS_CH_LSB = 2;
 localparam HOST_CS_TOP_LSB = 8;
@@ -22,6 +23,22 @@ localparam HOST_LR_WORD_W = 3;
 localparam HOST_LR_CH_LSB = 5;
 localparam HOST_LR_TOP_BIT = 11;
 localparam HOST_LATCH_WORDS = 5;
+localparam HOST_PAGE_OFFSET_W = 12;
+localparam HOST_IMF_TOP_LSB = 8;
+localparam HOST_IMF_TOP_W = 4;
+localparam HOST_IMF_STAT_WORD_LSB = 2;
+localparam HOST_IMF_STAT_WORD_W = 4;
+
+// Interference mitigation registers: defined bits of each configuration
+// register, and the register fields that need a range check
+localparam [HOST_DATA_W-1:0] HOST_IMF_MASK_CTRL = 32'h8000_1F7F;
+localparam [HOST_DATA_W-1:0] HOST_IMF_MASK_BLANK = 32'hFF0F_1F1F;
+localparam [HOST_DATA_W-1:0] HOST_IMF_MASK_BLANK_THR = 32'h003F_0FFF;
+localparam [HOST_DATA_W-1:0] HOST_IMF_MASK_BLANK_LIMIT = 32'h0000_00FF;
+localparam [HOST_DATA_W-1:0] HOST_IMF_MASK_N_CFG = 32'hFFFF_0FFF;
+localparam [HOST_DATA_W-1:0] HOST_IMF_MASK_N_Z = 32'hFFFF_FFFF;
+localparam [HOST_DATA_W-1:0] HOST_IMF_MASK_GAIN = 32'h00FF_FF3F;
+localparam HOST_IMF_APPLY_BUSY_BIT = 4;
 
 // BUILD and STATUS fields
 localparam BUILD_HAS_GLONASS_BIT = 0;

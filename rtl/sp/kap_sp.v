@@ -1,6 +1,7 @@
-// Sample port. Samples are captured and packed eight to a block on
-// clk_sample, cross to clk_core through an eight-block async FIFO, and are
-// tagged there with the count of their first sample and the era. A block
+// Sample port. Samples are captured on clk_sample, leave for the interference
+// mitigation front end, and come back from it to be packed eight to a block.
+// Blocks cross to clk_core through an eight-block async FIFO, and are tagged
+// there with the count of their first sample and the era. A block
 // that finds the FIFO full is dropped and counted, and the count rides with
 // the next block so the core can step its counter over the gap.
 //
@@ -19,6 +20,12 @@ module kap_sp (
     input  wire        sample_valid,
     input  wire [ 3:0] sample_i,
     input  wire [ 3:0] sample_q,
+    output wire        sp_cap_valid,
+    output wire [ 3:0] sp_cap_i,
+    output wire [ 3:0] sp_cap_q,
+    input  wire        imf_valid,
+    input  wire [ 3:0] imf_i,
+    input  wire [ 3:0] imf_q,
     input  wire        clk_core,
     input  wire        rst_core_n,
     output wire        sp_blk_corr_valid,
@@ -67,21 +74,25 @@ module kap_sp (
     end
   end
 
-  // Packing, first sample in lane 0
+  assign sp_cap_valid = capture_valid;
+  assign sp_cap_i     = capture_i;
+  assign sp_cap_q     = capture_q;
+
+  // Packing of the mitigated samples, first sample in lane 0
   reg [SP_LANE_W-1:0] pack_lane;
   reg [SP_BLK_W-SP_PAIR_W-1:0] pack_data;
   reg [SP_DROP_W-1:0] drop_count;
   wire fifo_full;
 
-  wire [SP_BLK_W-1:0] pack_next = {capture_q, capture_i, pack_data};
-  wire block_done = capture_valid && (pack_lane == SP_LAST_LANE);
+  wire [SP_BLK_W-1:0] pack_next = {imf_q, imf_i, pack_data};
+  wire block_done = imf_valid && (pack_lane == SP_LAST_LANE);
   wire fifo_write = block_done && !fifo_full;
 
   always @(posedge clk_sample or negedge link_rst_n) begin
     if (!link_rst_n) begin
       pack_lane <= {SP_LANE_W{1'b0}};
       pack_data <= {(SP_BLK_W - SP_PAIR_W) {1'b0}};
-    end else if (capture_valid) begin
+    end else if (imf_valid) begin
       pack_lane <= pack_lane + 1'b1;
       pack_data <= pack_next[SP_BLK_W-1:SP_PAIR_W];
     end

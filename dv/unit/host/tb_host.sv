@@ -11,13 +11,14 @@ module tb_host #(
 );
 
   `include "kap_defs.vh"
+  `include "kap_imf.vh"
 
   // Values from the interface specification
   localparam logic [31:0] SPEC_ID = 32'h4B41_5042;
   localparam logic [31:0] SPEC_VERSION = 32'h0100;
   localparam int SPEC_FIFO_BEATS = 512;
   localparam int SPEC_REC_BEATS = 8;
-  localparam int SPEC_IRQ_BITS = 11;
+  localparam int SPEC_IRQ_BITS = 14;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
 
@@ -105,6 +106,11 @@ module tb_host #(
   logic acqseq_evt_done;
   logic acqseq_evt_result;
   logic acqseq_evt_sat;
+  logic host_imf_apply;
+  logic [IMF_CFG_W-1:0] host_imf_set;
+  logic imf_busy;
+  logic imf_stat_valid;
+  logic [IMF_STAT_W-1:0] imf_stat;
 
   kap_host #(
       .CHANNELS     (CHANNELS),
@@ -174,7 +180,12 @@ module tb_host #(
       .acqseq_reg_err      (acqseq_reg_err),
       .acqseq_evt_done     (acqseq_evt_done),
       .acqseq_evt_result   (acqseq_evt_result),
-      .acqseq_evt_sat      (acqseq_evt_sat)
+      .acqseq_evt_sat      (acqseq_evt_sat),
+      .host_imf_apply      (host_imf_apply),
+      .host_imf_set        (host_imf_set),
+      .imf_busy            (imf_busy),
+      .imf_stat_valid      (imf_stat_valid),
+      .imf_stat            (imf_stat)
   );
 
   // Results
@@ -234,8 +245,8 @@ module tb_host #(
     add_reg("DUMP_DROPS", 16'h001C, 32'hFFFF_FFFF, ACC_RO);
     add_reg("MEAS_DROPS", 16'h0020, 32'hFFFF_FFFF, ACC_RO);
     add_reg("MEAS_LEVEL", 16'h0024, 32'h0000_03FF, ACC_RO);
-    add_reg("IRQ_STATUS", 16'h0030, 32'h0000_07FF, ACC_W1C);
-    add_reg("IRQ_ENABLE", 16'h0034, 32'h0000_07FF, ACC_W);
+    add_reg("IRQ_STATUS", 16'h0030, 32'h0000_3FFF, ACC_W1C);
+    add_reg("IRQ_ENABLE", 16'h0034, 32'h0000_3FFF, ACC_W);
     add_reg("STG_CODE_MODE", 16'h0100, 32'h0000_0001, ACC_W);
     add_reg("STG_POLY", 16'h0104, 32'h03FF_03FF, ACC_W);
     add_reg("STG_INIT", 16'h0108, 32'h03FF_03FF, ACC_W);
@@ -291,6 +302,9 @@ module tb_host #(
       return index < 5;
     end
     if (word >= 16'h3000 && word <= 16'h3FFF) return 1'b1;
+    if (word >= 16'h4000 && word <= 16'h4020) return 1'b1;
+    if (word == 16'h4030 || word == 16'h4034) return 1'b1;
+    if (word >= 16'h4040 && word <= 16'h407C) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -299,7 +313,7 @@ module tb_host #(
   logic [15:0] model_count_hi;
   logic [31:0] model_dump_drops;
   logic [31:0] model_meas_drops;
-  logic [10:0] model_irq_status;
+  logic [13:0] model_irq_status;
   logic [7:0] model_latch_seq;
   logic model_latch_armed;
   logic model_latch_done;
@@ -316,7 +330,7 @@ module tb_host #(
     model_count_hi = 16'h0;
     model_dump_drops = 32'h0;
     model_meas_drops = 32'h0;
-    model_irq_status = 11'h0;
+    model_irq_status = 14'h0;
     model_latch_seq = 8'h0;
     model_latch_armed = 1'b0;
     model_latch_done = 1'b0;
@@ -335,7 +349,7 @@ module tb_host #(
       "DUMP_DROPS": return model_dump_drops;
       "MEAS_DROPS": return model_meas_drops;
       "MEAS_LEVEL": return 32'(model_meas_level);
-      "IRQ_STATUS": return {21'h0, model_irq_status};
+      "IRQ_STATUS": return {18'h0, model_irq_status};
       "COMMIT", "LATCH_ARM": return 32'h0;
       "LATCH_STATUS":
       return {21'h0, model_latch_late, model_latch_done, model_latch_armed, model_latch_seq};
@@ -426,7 +440,7 @@ module tb_host #(
     index = reg_index(name);
     case (regmap[index].access)
       ACC_W:   model_value[name] = data & regmap[index].mask;
-      ACC_W1C: model_irq_status = model_irq_status & ~data[10:0];
+      ACC_W1C: model_irq_status = model_irq_status & ~data[13:0];
       default: ;
     endcase
   endtask
@@ -532,6 +546,15 @@ module tb_host #(
       8: acqseq_evt_done = value;
       9: acqseq_evt_result = value;
       10: acqseq_evt_sat = value;
+      11, 12, 13: begin
+        imf_stat_valid = value;
+        imf_stat[IMF_STAT_EVENT_LSB+:IMF_EVENT_W] = '0;
+        case (bit_index)
+          11: imf_stat[IMF_STAT_EVENT_LSB+IMF_EVENT_ENGAGE1+($urandom%2)] = value;
+          12: imf_stat[IMF_STAT_EVENT_LSB+IMF_EVENT_RELEASE1+($urandom%2)] = value;
+          default: imf_stat[IMF_STAT_EVENT_LSB+IMF_EVENT_BLANK_LIMIT] = value;
+        endcase
+      end
       default: ;
     endcase
   endtask
@@ -591,6 +614,9 @@ module tb_host #(
     acqseq_evt_done = 1'b0;
     acqseq_evt_result = 1'b0;
     acqseq_evt_sat = 1'b0;
+    imf_busy = 1'b0;
+    imf_stat_valid = 1'b0;
+    imf_stat = '0;
   endtask
 
   // Reset, with the master offering a transfer on every channel throughout.
@@ -643,7 +669,7 @@ module tb_host #(
     check_eq(kap_hdr("KAP_STATUS_ERA_MASK"), 64'hF, "header STATUS era");
     check_eq(kap_hdr("KAP_COUNT_HI_MASK"), 64'hFFFF, "header count high word");
     check_eq(kap_hdr("KAP_MEAS_LEVEL_MASK"), 64'h3FF, "header MEAS_LEVEL");
-    check_eq(kap_hdr("KAP_IRQ_ALL_MASK"), 64'h7FF, "header IRQ mask");
+    check_eq(kap_hdr("KAP_IRQ_ALL_MASK"), 64'h3FFF, "header IRQ mask");
     check_eq(kap_hdr("KAP_IRQ_SAMPLE_OVERFLOW_MASK"), 64'h001, "header SAMPLE_OVERFLOW");
     check_eq(kap_hdr("KAP_IRQ_DUMP_DROP_MASK"), 64'h002, "header DUMP_DROP");
     check_eq(kap_hdr("KAP_IRQ_MEAS_DROP_MASK"), 64'h004, "header MEAS_DROP");
@@ -655,6 +681,9 @@ module tb_host #(
     check_eq(kap_hdr("KAP_IRQ_ACQ_DONE_MASK"), 64'h100, "header ACQ_DONE");
     check_eq(kap_hdr("KAP_IRQ_ACQ_RESULT_MASK"), 64'h200, "header ACQ_RESULT");
     check_eq(kap_hdr("KAP_IRQ_FFT_SAT_MASK"), 64'h400, "header FFT_SAT");
+    check_eq(kap_hdr("KAP_IRQ_IMF_ENGAGE_MASK"), 64'h800, "header IMF_ENGAGE");
+    check_eq(kap_hdr("KAP_IRQ_IMF_RELEASE_MASK"), 64'h1000, "header IMF_RELEASE");
+    check_eq(kap_hdr("KAP_IRQ_IMF_BLANK_LIMIT_MASK"), 64'h2000, "header IMF_BLANK_LIMIT");
     check_eq(kap_hdr("KAP_STG_MODE_MASK"), 64'h1, "header code mode");
     check_eq(kap_hdr("KAP_STG_G1_MASK") | kap_hdr("KAP_STG_G2_MASK"), 64'h03FF_03FF,
              "header G1 and G2 fields");
@@ -749,7 +778,7 @@ module tb_host #(
         16'h201C,
         16'h2800,
         16'h2FFC,
-        16'h4000,
+        16'h4080,
         16'h8000,
         16'hFFFC
     };
@@ -877,7 +906,7 @@ module tb_host #(
       write_ok(addr_of("IRQ_ENABLE"), ~(32'(1) << bit_index), "enable the others");
       cycles(1);
       check(!irq, $sformatf("irq with only bit %0d set and others enabled", bit_index));
-      write_ok(addr_of("IRQ_ENABLE"), 32'h7FF, "enable all");
+      write_ok(addr_of("IRQ_ENABLE"), 32'h3FFF, "enable all");
       write_ok(addr_of("IRQ_STATUS"), ~(32'(1) << bit_index), "clear the others");
       cycles(1);
       check(irq, $sformatf("W1C of other bits cleared bit %0d", bit_index));
@@ -900,7 +929,7 @@ module tb_host #(
         w1c_against_event(bit_index, offset);
         read_expect(addr_of("IRQ_STATUS"), (offset >= 1) ? (32'(1) << bit_index) : 32'h0, OKAY,
                     $sformatf("W1C of bit %0d against an event at offset %0d", bit_index, offset));
-        write_ok(addr_of("IRQ_STATUS"), 32'h7FF, "clear all");
+        write_ok(addr_of("IRQ_STATUS"), 32'h3FFF, "clear all");
       end
     end
     model_irq_status = '0;
@@ -1360,7 +1389,7 @@ module tb_host #(
     held = 0;
     drops = 0;
     record = 0;
-    write_ok(addr_of("IRQ_STATUS"), 32'h7FF, "clear all");
+    write_ok(addr_of("IRQ_STATUS"), 32'h3FFF, "clear all");
     model_irq_status = '0;
 
     // Stalled sink: 64 records fill the FIFO exactly, and the next 6 are dropped
@@ -1418,7 +1447,7 @@ module tb_host #(
     check(drops > drops_before, "random backpressure run never dropped a record");
     read_expect(addr_of("MEAS_DROPS"), 32'hFFFF_FFFF, OKAY, "MEAS_DROPS still saturated");
     read_expect(addr_of("MEAS_LEVEL"), 32'h0, OKAY, "MEAS_LEVEL at the end");
-    write_ok(addr_of("IRQ_STATUS"), 32'h7FF, "clear all");
+    write_ok(addr_of("IRQ_STATUS"), 32'h3FFF, "clear all");
     model_irq_status = '0;
   endtask
 
@@ -1534,7 +1563,7 @@ module tb_host #(
     sink_beat = 0;
     held = 0;
     stage_random();
-    write_ok(addr_of("IRQ_ENABLE"), 32'h7FF, "enable all");
+    write_ok(addr_of("IRQ_ENABLE"), 32'h3FFF, "enable all");
     pulse_event(IRQ_LOCK_CHANGE);
     latch_arm(48'h1234_5678_9ABC);
     first_pop = -1;

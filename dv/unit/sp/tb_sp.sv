@@ -39,12 +39,24 @@ module tb_sp;
   wire [3:0] sp_era;
   wire sp_overflow_event;
 
+  // The mitigation front end is left out here: the capture register feeds the
+  // packing directly, as it did before the front end sat between them
+  wire sp_cap_valid;
+  wire [3:0] sp_cap_i;
+  wire [3:0] sp_cap_q;
+
   kap_sp u_dut (
       .clk_sample        (clk_sample),
       .rst_sample_n      (rst_sample_n),
       .sample_valid      (sample_valid),
       .sample_i          (sample_i),
       .sample_q          (sample_q),
+      .sp_cap_valid      (sp_cap_valid),
+      .sp_cap_i          (sp_cap_i),
+      .sp_cap_q          (sp_cap_q),
+      .imf_valid         (sp_cap_valid),
+      .imf_i             (sp_cap_i),
+      .imf_q             (sp_cap_q),
       .clk_core          (clk_core),
       .rst_core_n        (rst_core_n),
       .sp_blk_corr_valid (sp_blk_corr_valid),
