@@ -20,9 +20,9 @@ endef
 SYNTH_DIR    ?= build/synth
 SYNTH_EFFORT ?= medium
 SYNTH_LISTS  ?= rtl/common/kap_common_macros.f rtl/kap_bbp.f
-SYNTH_KEEP   ?= kap_sp kap_corr kap_cgen kap_loop kap_host kap_acqfe kap_acqseq kap_fft
+SYNTH_KEEP   ?= kap_sp kap_imf kap_corr kap_cgen kap_loop kap_host kap_acqfe kap_acqseq kap_fft
 # folder:top of each unit built alone
-SYNTH_UNITS  ?= sp:kap_sp cgen:kap_cgen corr:kap_corr loop:kap_loop host:kap_host \
+SYNTH_UNITS  ?= sp:kap_sp imf:kap_imf cgen:kap_cgen corr:kap_corr loop:kap_loop host:kap_host \
                 fft:kap_fft acq:kap_acqfe acq:kap_acqseq
 # other units' files that a unit built alone needs
 UNIT_LISTS_corr = rtl/cgen/kap_cgen.f
