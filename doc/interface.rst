@@ -409,7 +409,10 @@ Registers
 ~~~~~~~~~
 
 The IMF registers follow the rules of the register map. A write of a value out of range
-gets SLVERR and changes nothing. The configuration registers (0x4000 to 0x4020) take
+gets SLVERR and changes nothing. The range checks look at the fields only, and compare N
+with the W and R_OFF with the R_ON of the same write. The band check is computed without
+wrap, so no HIGH is accepted once LOW is 227 or more. CLEAR_FLAGS is stored like any
+other bit, so every later apply carries it until firmware writes it back to 0. The configuration registers (0x4000 to 0x4020) take
 effect only through IMF_APPLY.
 
 .. list-table::
@@ -462,7 +465,7 @@ effect only through IMF_APPLY.
    * - 0x4034
      - IMF_APPLY_STATUS
      - RO
-     - [3:0] sequence number of the last apply, [4] BUSY: the applied set has not yet been loaded by the sample side
+     - [3:0] sequence number of the last apply, [4] BUSY: an apply has not yet been sent, a transfer is in flight, or the sample side is not loaded (also while it is held in reset)
    * - 0x4040
      - IMF_STAT_WINDOW
      - RO
@@ -552,7 +555,7 @@ Where requests meet
    * - load in the step that ends a window
      - the load wins: the window ends without window-end processing and window 0 starts at the load step
    * - sample reset in mid-transfer
-     - the sample side drops its acknowledge and returns to the reset state, not loaded; the core side finishes the handshake when the acknowledge falls and sends the applied set again
+     - the sample side drops its acknowledge and returns to the reset state, not loaded; if the request is still up it loads the same set once it leaves reset, otherwise the core side sends the applied set again because the sample side is not loaded; either way the latest applied set ends up loaded
    * - core reset in mid-transfer
      - both sides return to reset (the sample side through its copy of the core reset); the applied set is the reset values
    * - status read across a window end
