@@ -252,7 +252,9 @@ The chain between the delay line and the requantizer carries 12-bit signed I/Q w
 with four fractional bits: a sample ``(I, Q)`` that leaves the delay line enters stage 1
 as ``(16 I, 16 Q)``. Each stage has a complex zero ``z`` (16-bit I/Q words, two's
 complement, 14 fractional bits, so 0x4000 is 1.0), a complex state ``y1`` (22-bit I/Q
-words) and a mode: off (0), monitor (1), auto (2) or forced (3).
+words) and a mode: off (0), monitor (1), auto (2) or forced (3). The zero is kept in an
+accumulator ``za`` with eight more fractional bits (24-bit I/Q words), and ``z`` is
+``za >>> 8``. The filter, the status and the saturation flag see only ``z``.
 
 All products below are complex: ``(a ⊗ b)`` has real part ``aI bI - aQ bQ`` and imaginary
 part ``aI bQ + aQ bI``, and ``conj(b) = (bI, -bQ)``. Shifts apply to each part, ``a >>> k``
@@ -270,10 +272,21 @@ At its step a stage takes the input word ``x`` and its blank flag, and with ``y1
    y1  = sat22(xe + w - wm)
    e   = blanked ? 0 : sat12(xe - wm)
    p   = e ⊗ conj(y1p)
-   z  <- sat16(z + ((p << 14) >>> (MU + M + Pexp)))    (mode not off, sample not blanked)
+   za <- sat24(za + ((p << 22) >>> (MU + 2 M + Pexp)))   (mode not off, sample not blanked)
 
 On a blanked sample the stage coasts: ``y1`` rotates on at the interferer's frequency, the
-output is 0 and ``z`` holds. In mode off ``z`` is held at 0, so ``y1 = x`` and ``e = x``.
+output is 0 and ``z`` holds. In mode off ``za`` is held at 0, so ``y1 = x`` and ``e = x``.
+A load that sets ``z`` to a start zero ``Z`` sets ``za = Z << 8``.
+
+The step is normalized by the input power through ``Pexp`` and by ``2^(2M)``: one
+``2^M`` for the resonance gain of ``y1`` and one for the resonator's memory of about
+``2^M`` samples, which the adaptation must not outrun. With this step a stage is stable
+for every ``MU`` from 0 to 15 at every ``M``, and ``MU`` trades the speed of convergence
+against the jitter of ``z``. The extra fractional bits of ``za`` let the small steps of a
+large ``M`` and ``MU`` accumulate instead of rounding away. A stage with a large ``M``
+converges slowly from a start zero far from the interferer, so firmware can acquire with
+a small ``M`` and then apply a larger one, which keeps ``z`` because the mode does not
+change.
 
 The stage output register takes ``e`` while the stage is engaged and ``x`` otherwise, with
 the blank flag, and a *filtered* flag that is the incoming flag (0 into stage 1) or'ed
@@ -292,13 +305,13 @@ each window end:
 
 * a stage that is not engaged engages when ``16 S_in > R_ON x S_out``;
 * an engaged stage counts the window in its hold count when ``16 S_in < R_OFF x S_out``,
-  and clears the hold count otherwise; when the hold count reaches ``H`` the stage
-  releases and the hold count clears.
+  and clears the hold count otherwise; when the hold count is ``H`` or more (a load can
+  lower ``H`` below a running count) the stage releases and the hold count clears.
 
 ``R_ON`` and ``R_OFF`` are unsigned Q4.4. An engage or release in auto mode raises the
 stage's event. Changes of the engaged state caused by a load raise none.
 
-Saturation of ``z`` (only at an update), ``y1``, or ``e`` (only on a sample that is not
+Saturation of ``za`` (only at an update), ``y1``, or ``e`` (only on a sample that is not
 blanked) sets the stage's sticky saturation flags. The clamp of ``wm`` on a blanked
 sample sets none. ``Pexp`` is updated at every window end in every mode, and the hold
 count changes only in auto mode.
