@@ -1,0 +1,830 @@
+// Unit testbench of the interference mitigation front end (times in ps)
+
+module tb_imf;
+
+  `include "kap_imf.vh"
+
+  import "DPI-C" function void imf_tb_start();
+  import "DPI-C" function void imf_tb_stage_word(
+    input int index,
+    input int value
+  );
+  import "DPI-C" function int imf_tb_apply(input int seq);
+  import "DPI-C" function void imf_tb_input(
+    input int in_i,
+    input int in_q
+  );
+  import "DPI-C" function void imf_tb_output(
+    input int out_i,
+    input int out_q
+  );
+  import "DPI-C" function void imf_tb_stat_word(
+    input int index,
+    input int value
+  );
+  import "DPI-C" function void imf_tb_bundle(input int events);
+  import "DPI-C" function void imf_tb_sample_reset(input int quiet);
+  import "DPI-C" function void imf_tb_core_reset(input int quiet);
+  import "DPI-C" function void imf_tb_finish(input int quiet);
+  import "DPI-C" function int imf_tb_errors();
+  import "DPI-C" function longint imf_tb_outputs_checked();
+  import "DPI-C" function longint imf_tb_bundles_checked();
+  import "DPI-C" function longint imf_tb_windows_skipped();
+
+  localparam real Pi = 3.14159265358979;
+  localparam longint WatchdogCoreCycles = 64'd40_000_000;
+
+  // ---------------------------------------------------------------------
+  // Clocks and resets
+
+  int unsigned sample_half_ps = 15625;
+  int unsigned core_half_ps = 1250;
+  bit sample_clock_run = 1'b1;
+  bit core_clock_run = 1'b1;
+  logic clk_sample = 1'b0;
+  logic clk_core = 1'b0;
+  logic rst_sample_n = 1'b0;
+  logic rst_core_n = 1'b0;
+
+  initial
+    forever begin
+      #(sample_half_ps);
+      if (sample_clock_run) clk_sample = ~clk_sample;
+    end
+
+  initial begin
+    #(337);
+    forever begin
+      #(core_half_ps);
+      if (core_clock_run) clk_core = ~clk_core;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // DUT
+
+  logic sp_cap_valid = 1'b0;
+  logic [IMF_SAMPLE_W-1:0] sp_cap_i = '0;
+  logic [IMF_SAMPLE_W-1:0] sp_cap_q = '0;
+  wire imf_valid;
+  wire [IMF_SAMPLE_W-1:0] imf_i;
+  wire [IMF_SAMPLE_W-1:0] imf_q;
+  logic host_imf_apply = 1'b0;
+  logic [IMF_CFG_W-1:0] host_imf_set = IMF_CFG_RESET;
+  wire imf_busy;
+  wire imf_stat_valid;
+  wire [IMF_STAT_W-1:0] imf_stat;
+
+  kap_imf u_dut (
+      .clk_sample    (clk_sample),
+      .rst_sample_n  (rst_sample_n),
+      .sp_cap_valid  (sp_cap_valid),
+      .sp_cap_i      (sp_cap_i),
+      .sp_cap_q      (sp_cap_q),
+      .imf_valid     (imf_valid),
+      .imf_i         (imf_i),
+      .imf_q         (imf_q),
+      .clk_core      (clk_core),
+      .rst_core_n    (rst_core_n),
+      .host_imf_apply(host_imf_apply),
+      .host_imf_set  (host_imf_set),
+      .imf_busy      (imf_busy),
+      .imf_stat_valid(imf_stat_valid),
+      .imf_stat      (imf_stat)
+  );
+
+  // ---------------------------------------------------------------------
+  // Test state
+
+  string test_name;
+  int seed;
+  int errors;
+  longint core_cycles;
+  longint steps_total;
+  longint era_steps;
+  int valid_percent = 100;
+  bit samples_on = 1'b0;
+  int settle;
+  int resets_issued;
+  int resets_seen;
+  bit step_taken;
+  longint step_index;
+
+  // Stimulus
+  real noise_sigma = 1.0;
+  real level = 1.0;
+  real cw_amp = 0.0;
+  real cw_freq = 0.0;
+  real pulse_amp = 0.0;
+  int pulse_period = 0;
+  int pulse_width = 0;
+  longint sample_number;
+
+  // Host side
+  logic [31:0] regs[IMF_CFG_WORDS];
+  logic [IMF_SEQ_W-1:0] seq;
+  int applies_since_bundle;
+
+  // Status seen at the ports
+  logic [31:0] stat[IMF_STAT_WORDS];
+  logic [IMF_EVENT_W-1:0] events_seen;
+  int bundles_seen;
+  int bundles_dropped;
+  bit era_bundle_current;
+
+  // Passthrough check against the plain delay, independent of the model
+  bit check_passthrough;
+  int passthrough_q[$];
+  longint passthrough_checked;
+
+  task automatic fail(input string text);
+    errors++;
+    $display("ERROR tb_imf %s seed %0d at %0t ps: %s", test_name, seed, $time, text);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Stimulus
+
+  function automatic real gauss();
+    real u1, u2;
+    u1 = (real'($urandom_range(1_000_000)) + 1.0) / 1_000_002.0;
+    u2 = real'($urandom_range(1_000_000)) / 1_000_001.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * Pi * u2);
+  endfunction
+
+  function automatic int quantize(input real value);
+    int rounded;
+    rounded = int'($floor(value + 0.5));
+    if (rounded > 7) rounded = 7;
+    if (rounded < -8) rounded = -8;
+    return rounded;
+  endfunction
+
+  task automatic next_sample(output int in_i, output int in_q);
+    real re, im, phase;
+    re = noise_sigma * gauss();
+    im = noise_sigma * gauss();
+    if (cw_amp != 0.0) begin
+      phase = 2.0 * Pi * cw_freq * real'(sample_number);
+      re += cw_amp * $cos(phase);
+      im += cw_amp * $sin(phase);
+    end
+    if (pulse_period > 0 && (sample_number % pulse_period) < pulse_width) begin
+      re += pulse_amp;
+      im -= pulse_amp;
+    end
+    in_i = quantize(level * re);
+    in_q = quantize(level * im);
+    sample_number++;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Sample side: drive, record steps and outputs
+
+  bit expect_output;
+
+  always @(posedge clk_sample) begin
+    int in_i, in_q;
+
+    // Steps and outputs the DUT takes and gives at this edge
+    if (rst_sample_n && rst_core_n && settle >= 4 && resets_seen == resets_issued) begin
+      if (imf_valid !== expect_output)
+        fail($sformatf("imf_valid %b at era step %0d, expected %b", imf_valid, era_steps, expect_output));
+      if (imf_valid === 1'b1) begin
+        imf_tb_output(int'($signed(imf_i)), int'($signed(imf_q)));
+        if (check_passthrough) begin
+          int expected_word;
+          expected_word = passthrough_q.size() ? passthrough_q.pop_front() : -1;
+          if (expected_word != {24'd0, imf_i, imf_q})
+            fail($sformatf("passthrough: output (%0d, %0d), expected input word %0h", $signed(imf_i),
+                           $signed(imf_q), expected_word));
+          passthrough_checked++;
+        end
+      end
+      expect_output = 1'b0;
+      if (sp_cap_valid) begin
+        imf_tb_input(int'($signed(sp_cap_i)), int'($signed(sp_cap_q)));
+        if (check_passthrough) passthrough_q.push_back({24'd0, sp_cap_i, sp_cap_q});
+        expect_output = era_steps >= IMF_LATENCY;
+        era_steps++;
+        steps_total++;
+      end
+    end else begin
+      expect_output = 1'b0;
+    end
+
+    // A reset pulse can fall between two sample edges
+    if (rst_sample_n && rst_core_n && resets_seen == resets_issued) settle <= settle + 1;
+    else settle <= 0;
+    resets_seen <= resets_issued;
+
+    // Next sample
+    if (samples_on && settle >= 4 && resets_seen == resets_issued && $urandom_range(99) < valid_percent) begin
+      next_sample(in_i, in_q);
+      sp_cap_valid <= 1'b1;
+      sp_cap_i <= 4'(in_i);
+      sp_cap_q <= 4'(in_q);
+    end else begin
+      sp_cap_valid <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Core side: status bundles and the watchdog
+
+  always @(posedge clk_core) begin
+    core_cycles++;
+    if (core_cycles > WatchdogCoreCycles) begin
+      fail("watchdog: core cycle limit reached");
+      $finish;
+    end
+    if (rst_core_n && imf_stat_valid === 1'b1) begin
+      // A bundle from before a sample reset can still arrive early in the next era
+      if (era_steps < 64) begin
+        bundles_dropped++;
+      end else begin
+        for (int k = 0; k < IMF_STAT_WORDS; k++) stat[k] = imf_stat[k*32+:32];
+        events_seen |= imf_stat[IMF_STAT_EVENT_LSB+:IMF_EVENT_W];
+        for (int k = 0; k < IMF_STAT_WORDS; k++) imf_tb_stat_word(k, int'(stat[k]));
+        imf_tb_bundle(int'(imf_stat[IMF_STAT_EVENT_LSB+:IMF_EVENT_W]));
+        bundles_seen++;
+        if (stat[1][IMF_SEQ_W-1:0] == seq && stat[1][4]) era_bundle_current = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Host side
+
+  task automatic regs_reset();
+    regs[0] = IMF_RESET_CTRL;
+    regs[1] = IMF_RESET_BLANK;
+    regs[2] = IMF_RESET_BLANK_THR;
+    regs[3] = IMF_RESET_BLANK_LIMIT;
+    regs[4] = IMF_RESET_N_CFG;
+    regs[5] = IMF_RESET_N_Z;
+    regs[6] = IMF_RESET_N_CFG;
+    regs[7] = IMF_RESET_N_Z;
+    regs[8] = IMF_RESET_GAIN;
+  endtask
+
+  function automatic logic [31:0] ctrl_word(input int blank_en, input int adapt, input int mode1,
+                                            input int mode2, input int gain_auto, input int win,
+                                            input int clear_flags);
+    return 32'(blank_en) | (32'(adapt) << 1) | (32'(mode1) << 2) | (32'(mode2) << 4) |
+        (32'(gain_auto) << 6) | (32'(win) << 8) | (32'(clear_flags) << 31);
+  endfunction
+
+  function automatic logic [31:0] stage_word(input int m, input int mu, input int h, input int r_on,
+                                             input int r_off);
+    return 32'(m) | (32'(mu) << 4) | (32'(h) << 8) | (32'(r_on) << 16) | (32'(r_off) << 24);
+  endfunction
+
+  function automatic logic [31:0] blank_word(input int w, input int n, input int pre, input int post);
+    return 32'(w) | (32'(n) << 8) | (32'(pre) << 16) | (32'(post) << 24);
+  endfunction
+
+  task automatic apply();
+    logic [IMF_CFG_W-1:0] set;
+    @(posedge clk_core);
+    seq = seq + 1'b1;
+    for (int k = 0; k < IMF_CFG_WORDS; k++) begin
+      set[k*32+:32] = regs[k];
+      imf_tb_stage_word(k, int'(regs[k]));
+    end
+    set[IMF_CFG_SEQ_LSB+:IMF_SEQ_W] = seq;
+    void'(imf_tb_apply(int'(seq)));
+    host_imf_set <= set;
+    host_imf_apply <= 1'b1;
+    era_bundle_current = 1'b0;
+    @(posedge clk_core);
+    host_imf_apply <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Sequencing helpers
+
+  task automatic run_steps(input longint count);
+    longint target;
+    target = steps_total + count;
+    while (steps_total < target) @(posedge clk_sample);
+  endtask
+
+  task automatic wait_bundles(input int count);
+    int target;
+    target = bundles_seen + count;
+    while (bundles_seen < target) @(posedge clk_core);
+  endtask
+
+  // Samples stop two cycles ahead of a reset, so that no output is cut off
+  task automatic pause_samples();
+    samples_on = 1'b0;
+    repeat (3) @(posedge clk_sample);
+  endtask
+
+  task automatic resume_samples();
+    @(posedge clk_sample);
+    wait (settle >= 4 && resets_seen == resets_issued);
+    samples_on = 1'b1;
+  endtask
+
+  task automatic sample_reset(input int cycles);
+    pause_samples();
+    #1;
+    rst_sample_n = 1'b0;
+    resets_issued++;
+    imf_tb_sample_reset(int'(era_bundle_current));
+    era_steps = 0;
+    era_bundle_current = 1'b0;
+    passthrough_q.delete();
+    repeat (cycles) @(posedge clk_sample);
+    #1;
+    rst_sample_n = 1'b1;
+    resume_samples();
+  endtask
+
+  task automatic core_reset(input int cycles);
+    pause_samples();
+    @(posedge clk_core);
+    #1;
+    rst_core_n = 1'b0;
+    resets_issued++;
+    imf_tb_core_reset(int'(era_bundle_current));
+    era_steps = 0;
+    seq = '0;
+    regs_reset();
+    host_imf_set = IMF_CFG_RESET;
+    era_bundle_current = 1'b0;
+    passthrough_q.delete();
+    repeat (cycles) @(posedge clk_core);
+    #1;
+    rst_core_n = 1'b1;
+    resume_samples();
+  endtask
+
+  // Every apply is loaded and reported before the test ends
+  task automatic drain();
+    int waited;
+    waited = 0;
+    while (!era_bundle_current && waited < 64) begin
+      wait_bundles(1);
+      waited++;
+    end
+    if (!era_bundle_current) fail($sformatf("sequence %0d never reported as loaded", seq));
+    wait_bundles(2);
+    pause_samples();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Checks on the reported status
+
+  function automatic real zero_angle(input logic [31:0] word);
+    real re, im;
+    re = real'($signed(word[15:0]));
+    im = real'($signed(word[31:16]));
+    return $atan2(im, re);
+  endfunction
+
+  function automatic real zero_magnitude(input logic [31:0] word);
+    real re, im;
+    re = real'($signed(word[15:0])) / 16384.0;
+    im = real'($signed(word[31:16])) / 16384.0;
+    return $sqrt(re * re + im * im);
+  endfunction
+
+  function automatic real angle_error(input real angle, input real freq);
+    real error;
+    error = angle - 2.0 * Pi * freq;
+    while (error > Pi) error -= 2.0 * Pi;
+    while (error < -Pi) error += 2.0 * Pi;
+    return error < 0.0 ? -error : error;
+  endfunction
+
+  task automatic check_zero(input int stage, input real tolerance, input string label);
+    logic [31:0] word;
+    real error;
+    word = stat[stage ? 6 : 3];
+    error = angle_error(zero_angle(word), cw_freq);
+    $display("tb_imf %s: stage %0d z = %0.3f at %0.3f rad, jammer at %0.3f rad", label, stage + 1,
+             zero_magnitude(word), zero_angle(word), 2.0 * Pi * cw_freq);
+    if (error > tolerance || zero_magnitude(word) < 0.7 || zero_magnitude(word) > 1.3)
+      fail($sformatf("%s: stage %0d zero %08h is not at the jammer frequency %0.4f", label, stage + 1, word,
+                     cw_freq));
+  endtask
+
+  function automatic real seeded_freq();
+    real freq;
+    freq = 0.05 + real'($urandom_range(300)) / 1000.0;
+    return $urandom_range(1) ? freq : -freq;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Tests
+
+  task automatic test_passthrough();
+    check_passthrough = 1'b1;
+    noise_sigma = 4.0;
+    valid_percent = 70;
+    resume_samples();
+    run_steps(3000);
+    sample_reset(3);
+    run_steps(2500);
+    core_reset(5);
+    valid_percent = 100;
+    run_steps(2500);
+    drain();
+    if (passthrough_checked < 7000) fail($sformatf("only %0d passthrough samples", passthrough_checked));
+    check_passthrough = 1'b0;
+  endtask
+
+  task automatic test_notch(input int mode);
+    string label;
+    label = $sformatf("mode %0d", mode);
+    noise_sigma = 1.0;
+    cw_amp = 4.0;
+    cw_freq = seeded_freq();
+    valid_percent = 90;
+    resume_samples();
+    run_steps(200);
+
+    // Stage 1 alone, then stage 2 alone
+    for (int stage = 0; stage < 2; stage++) begin
+      regs_reset();
+      regs[0] = ctrl_word(0, 0, stage ? 0 : mode, stage ? mode : 0, 0, 8, 1);
+      regs[4 + 2 * stage] = stage_word(6, 6, 4, 'h30, 'h18);
+      events_seen = '0;
+      apply();
+      run_steps(20000);
+      wait_bundles(1);
+      case (mode)
+        IMF_MODE_OFF: begin
+          if (stat[3] != 0 || stat[6] != 0) fail($sformatf("%s: zero not held at 0", label));
+          if (stat[9][1:0] != 0) fail($sformatf("%s: engaged", label));
+        end
+        IMF_MODE_MONITOR: begin
+          check_zero(stage, 0.15, label);
+          if (stat[9][1:0] != 0) fail($sformatf("%s: monitor engaged", label));
+        end
+        IMF_MODE_AUTO: begin
+          check_zero(stage, 0.15, label);
+          if (stat[9][stage] != 1'b1) fail($sformatf("%s: stage %0d not engaged", label, stage + 1));
+          if (!events_seen[stage ? IMF_EVENT_ENGAGE2 : IMF_EVENT_ENGAGE1])
+            fail($sformatf("%s: no engage event", label));
+        end
+        default: begin
+          check_zero(stage, 0.15, label);
+          if (stat[9][stage] != 1'b1) fail($sformatf("%s: forced stage not engaged", label));
+          if (events_seen[3:0] != 0) fail($sformatf("%s: forced stage raised events", label));
+        end
+      endcase
+      if (mode != IMF_MODE_OFF && stat[stage ? 8 : 5] >= stat[stage ? 7 : 4])
+        fail($sformatf("%s: output power %0d not below input power %0d", label, stat[stage ? 8 : 5],
+                       stat[stage ? 7 : 4]));
+    end
+    drain();
+  endtask
+
+  task automatic test_blank(input int adapt);
+    noise_sigma = 1.2;
+    pulse_amp = 7.0;
+    pulse_period = 150 + $urandom_range(100);
+    pulse_width = 3 + $urandom_range(5);
+    valid_percent = 85;
+    resume_samples();
+    regs_reset();
+    regs[0] = ctrl_word(1, adapt, 0, 0, 0, 9, 0);
+    regs[1] = blank_word(4 + $urandom_range(4), 2 + $urandom_range(1), $urandom_range(6), 2 + $urandom_range(20));
+    regs[2] = (32'(9 + $urandom_range(30)) << 16) | 32'(200 + $urandom_range(100));
+    apply();
+    run_steps(20000);
+    wait_bundles(1);
+    if (stat[12] == 0 || stat[11] == 0)
+      fail($sformatf("no pulses (%0d) or blanked samples (%0d) in a window with pulses", stat[12], stat[11]));
+    if (stat[10][11:0] < regs[2][11:0]) fail($sformatf("threshold %0d below THR", stat[10][11:0]));
+    drain();
+  endtask
+
+  task automatic test_level_step();
+    int window_of_step;
+    int last_over;
+    noise_sigma = 1.2;
+    valid_percent = 100;
+    resume_samples();
+    regs_reset();
+    regs[0] = ctrl_word(1, 1, 0, 0, 0, 7, 0);
+    regs[1] = blank_word(8, 4, 4, 16);
+    regs[2] = (32'd24 << 16) | 32'd256;
+    apply();
+    run_steps(5000);
+    wait_bundles(1);
+    window_of_step = int'(stat[0]);
+    level = 4.0;
+    last_over = window_of_step;
+    for (int k = 0; k < 40; k++) begin
+      wait_bundles(1);
+      if (256 * stat[11] > 32 * 128) last_over = int'(stat[0]);
+    end
+    $display("tb_imf level step: windows %0d to %0d over the limit, threshold now %0d", window_of_step,
+             last_over, stat[10][11:0]);
+    if (last_over - window_of_step > 8)
+      fail($sformatf("blanking still over the limit %0d windows after a 12 dB step", last_over - window_of_step));
+    level = 1.0;
+    drain();
+  endtask
+
+  task automatic test_extremes();
+    int ms[2] = '{2, 9};
+    int mus[2] = '{0, 15};
+    noise_sigma = 1.0;
+    cw_amp = 3.0;
+    valid_percent = 100;
+    resume_samples();
+    foreach (ms[a]) begin
+      foreach (mus[b]) begin
+        string label;
+        label = $sformatf("M %0d MU %0d", ms[a], mus[b]);
+        cw_freq = seeded_freq();
+        // Stage off first, so that the corner starts from its Z register
+        regs_reset();
+        apply();
+        wait_bundles(2);
+        regs[0] = ctrl_word(0, 0, IMF_MODE_FORCED, 0, 0, 8, 1);
+        regs[4] = stage_word(ms[a], mus[b], 4, 'h30, 'h18);
+        apply();
+        run_steps(30000);
+        wait_bundles(1);
+        if (stat[15][2:0] != 0) fail($sformatf("%s: stage 1 saturated, flags %02h", label, stat[15]));
+        check_zero(0, 0.2, label);
+      end
+    end
+    drain();
+  endtask
+
+  task automatic test_apply_race();
+    logic [IMF_SEQ_W-1:0] skipped_seq;
+    int seen_skipped;
+    noise_sigma = 2.0;
+    cw_amp = 2.0;
+    cw_freq = seeded_freq();
+    valid_percent = 95;
+    resume_samples();
+    run_steps(300);
+    for (int round = 0; round < 6; round++) begin
+      // First apply, then a second and a third while the first is in flight
+      regs_reset();
+      regs[0] = ctrl_word(round % 2, 0, IMF_MODE_FORCED, IMF_MODE_MONITOR, 0, 6, 0);
+      apply();
+      repeat (2 + $urandom_range(6)) @(posedge clk_core);
+      regs[0] = ctrl_word(0, 0, IMF_MODE_AUTO, 0, 1, 7, 1);
+      apply();
+      skipped_seq = seq;
+      repeat (1 + $urandom_range(4)) @(posedge clk_core);
+      regs[0] = ctrl_word(1, 1, IMF_MODE_MONITOR, IMF_MODE_FORCED, round % 2, 6, 0);
+      regs[8] = 32'h0050_3800 | 32'(20 + round);
+      apply();
+      // A register edit after the last apply is not sent
+      regs[0] = ctrl_word(0, 0, IMF_MODE_FORCED, IMF_MODE_FORCED, 0, 6, 0);
+      seen_skipped = 0;
+      for (int k = 0; k < 4; k++) begin
+        wait_bundles(1);
+        if (stat[1][IMF_SEQ_W-1:0] == skipped_seq) seen_skipped++;
+      end
+      if (stat[1][IMF_SEQ_W-1:0] != seq || !stat[1][4])
+        fail($sformatf("round %0d: sequence %0d in effect, expected %0d", round, stat[1][3:0], seq));
+      if (seen_skipped) fail($sformatf("round %0d: the overwritten apply %0d was loaded", round, skipped_seq));
+      if (imf_busy) fail($sformatf("round %0d: busy after the load was reported", round));
+      run_steps(1000 + $urandom_range(1000));
+    end
+    drain();
+  endtask
+
+  task automatic test_sample_reset();
+    noise_sigma = 2.0;
+    cw_amp = 2.0;
+    cw_freq = seeded_freq();
+    valid_percent = 80;
+    resume_samples();
+    for (int round = 0; round < 4; round++) begin
+      regs_reset();
+      regs[0] = ctrl_word(1, round % 2, IMF_MODE_AUTO, IMF_MODE_MONITOR, 1, 6 + round, 0);
+      regs[1] = blank_word(6, 3, 2, 8);
+      apply();
+      if (round % 2 == 0) begin
+        // During the transfer
+        repeat (1 + $urandom_range(8)) @(posedge clk_core);
+      end else begin
+        // In mid-window, after the load was reported
+        wait_bundles(2);
+        run_steps(20 + $urandom_range(40));
+      end
+      sample_reset(2 + $urandom_range(4));
+      wait_bundles(3);
+      if (stat[1][IMF_SEQ_W-1:0] != seq || !stat[1][4])
+        fail($sformatf("round %0d: after the sample reset sequence %0d loaded %0d, expected %0d loaded", round,
+                       stat[1][3:0], stat[1][4], seq));
+      if (imf_busy) fail($sformatf("round %0d: busy after the resend was reported", round));
+    end
+    drain();
+  endtask
+
+  task automatic test_core_reset();
+    noise_sigma = 2.0;
+    cw_amp = 2.0;
+    cw_freq = seeded_freq();
+    valid_percent = 90;
+    resume_samples();
+    for (int round = 0; round < 3; round++) begin
+      regs_reset();
+      regs[0] = ctrl_word(1, 1, IMF_MODE_FORCED, IMF_MODE_AUTO, 1, 6, 0);
+      regs[8] = 32'h0050_3800 | 32'(40 + round);
+      apply();
+      // The last round resets the core during the transfer
+      if (round == 2) repeat (1 + $urandom_range(5)) @(posedge clk_core);
+      else wait_bundles(2);
+      core_reset(3 + $urandom_range(20));
+      if (imf_stat !== '0) fail("live status not 0 after a core reset");
+      wait_bundles(2);
+      if (stat[1] != 32'h10) fail($sformatf("after a core reset the apply word is %08h, expected reset set 0 loaded", stat[1]));
+      if (stat[9][13:8] != IMF_G_UNITY) fail($sformatf("gain %0d after a core reset", stat[9][13:8]));
+    end
+    drain();
+  endtask
+
+  task automatic test_clock_stop();
+    longint cycles_busy;
+    int bundles_before;
+    noise_sigma = 2.0;
+    valid_percent = 100;
+    resume_samples();
+    regs_reset();
+    regs[0] = ctrl_word(0, 0, 0, 0, 0, 6, 0);
+    apply();
+    wait_bundles(2);
+    for (int round = 0; round < 3; round++) begin
+      // The sample clock stops with the samples still on, so the pipeline just freezes
+      @(posedge clk_sample);
+      #1;
+      sample_clock_run = 1'b0;
+      repeat (20) @(posedge clk_core);
+      bundles_before = bundles_seen;
+      regs[0] = ctrl_word(1, 0, IMF_MODE_MONITOR, 0, 0, 6 + round, 0);
+      apply();
+      cycles_busy = 0;
+      repeat (4000) begin
+        @(posedge clk_core);
+        if (imf_busy === 1'b1) cycles_busy++;
+      end
+      if (cycles_busy < 3990) fail($sformatf("busy for only %0d of 4000 cycles with the sample clock stopped", cycles_busy));
+      if (bundles_seen != bundles_before) fail("a window ended with the sample clock stopped");
+      sample_clock_run = 1'b1;
+      cycles_busy = 0;
+      while (imf_busy === 1'b1 && cycles_busy < 2000) begin
+        @(posedge clk_core);
+        cycles_busy++;
+      end
+      if (imf_busy) fail("still busy 2000 core cycles after the sample clock restarted");
+      wait_bundles(1);
+      if (stat[1][IMF_SEQ_W-1:0] != seq) fail($sformatf("sequence %0d in effect, expected %0d", stat[1][3:0], seq));
+    end
+    drain();
+  endtask
+
+  task automatic test_skip();
+    int window_before;
+    noise_sigma = 1.2;
+    pulse_amp = 7.0;
+    pulse_period = 40;
+    pulse_width = 6;
+    valid_percent = 100;
+    resume_samples();
+    regs_reset();
+    regs[0] = ctrl_word(1, 0, IMF_MODE_AUTO, 0, 1, 6, 0);
+    regs[1] = blank_word(4, 2, 2, 4);
+    regs[3] = 32'd4;
+    apply();
+    wait_bundles(3);
+    for (int round = 0; round < 4; round++) begin
+      window_before = int'(stat[0]);
+      events_seen = '0;
+      // Core clock paused for about ten windows of 64 samples
+      @(posedge clk_core);
+      #1;
+      core_clock_run = 1'b0;
+      #(64'd20_000_000 + 64'(round) * 64'd3_000_000);
+      core_clock_run = 1'b1;
+      wait_bundles(1);
+      if (stat[1][15:8] == 0) fail($sformatf("no window skipped across a core pause (window %0d after %0d)", stat[0], window_before));
+      if (!events_seen[IMF_EVENT_BLANK_LIMIT]) fail("blanking limit event lost across skipped windows");
+      // A slow core for a while
+      core_half_ps = 12500;
+      wait_bundles(3);
+      core_half_ps = 1250;
+    end
+    if (imf_tb_windows_skipped() < 20) fail($sformatf("only %0d windows skipped", imf_tb_windows_skipped()));
+    pulse_period = 0;
+    drain();
+  endtask
+
+  task automatic random_config();
+    int w;
+    regs[0] = ctrl_word($urandom_range(1), $urandom_range(1), $urandom_range(3), $urandom_range(3), $urandom_range(1),
+                        6 + $urandom_range(4), $urandom_range(3) == 0);
+    w = 1 + $urandom_range(15);
+    regs[1] = blank_word(w, 1 + $urandom_range(w - 1), $urandom_range(15), $urandom_range(255));
+    regs[2] = (32'(9 + $urandom_range(54)) << 16) | 32'($urandom_range(4095));
+    regs[3] = 32'($urandom_range(255));
+    for (int stage = 0; stage < 2; stage++) begin
+      int r_on;
+      r_on = 'h10 + $urandom_range('hEF);
+      regs[4 + 2 * stage] = stage_word(2 + $urandom_range(7), $urandom_range(15), 1 + $urandom_range(14), r_on,
+                                       'h10 + $urandom_range(r_on - 'h10));
+      regs[5 + 2 * stage] = $urandom;
+    end
+    begin
+      int low;
+      int high;
+      low = $urandom_range(200);
+      high = low + (low >> 3) + 2;
+      high += $urandom_range(255 - high);
+      regs[8] = 32'($urandom_range(63)) | (32'(low) << 8) | (32'(high) << 16);
+    end
+  endtask
+
+  task automatic test_random();
+    valid_percent = 60 + $urandom_range(40);
+    resume_samples();
+    for (int round = 0; round < 12; round++) begin
+      noise_sigma = 0.5 + real'($urandom_range(30)) / 10.0;
+      cw_amp = real'($urandom_range(50)) / 10.0;
+      cw_freq = seeded_freq();
+      pulse_period = $urandom_range(3) == 0 ? 0 : 50 + $urandom_range(400);
+      pulse_width = 1 + $urandom_range(10);
+      pulse_amp = 3.0 + real'($urandom_range(40)) / 10.0;
+      regs_reset();
+      random_config();
+      apply();
+      if ($urandom_range(3) == 0) begin
+        repeat ($urandom_range(10)) @(posedge clk_core);
+        random_config();
+        apply();
+      end
+      run_steps(1000 + $urandom_range(4000));
+      wait_bundles(1);
+    end
+    drain();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Main
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "imf_passthrough";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    imf_tb_start();
+    regs_reset();
+    seq = '0;
+
+    // Both resets at power-up, then the core reset released first
+    #(100);
+    rst_sample_n = 1'b0;
+    rst_core_n = 1'b0;
+    #(100_000);
+    @(posedge clk_core);
+    #1;
+    rst_core_n = 1'b1;
+    @(posedge clk_sample);
+    #1;
+    rst_sample_n = 1'b1;
+
+    case (test_name)
+      "imf_passthrough": test_passthrough();
+      "imf_notch_off": test_notch(IMF_MODE_OFF);
+      "imf_notch_monitor": test_notch(IMF_MODE_MONITOR);
+      "imf_notch_auto": test_notch(IMF_MODE_AUTO);
+      "imf_notch_forced": test_notch(IMF_MODE_FORCED);
+      "imf_blank_fixed": test_blank(0);
+      "imf_blank_adaptive": test_blank(1);
+      "imf_level_step": test_level_step();
+      "imf_extremes": test_extremes();
+      "imf_apply_race": test_apply_race();
+      "imf_sample_reset": test_sample_reset();
+      "imf_core_reset": test_core_reset();
+      "imf_clock_stop": test_clock_stop();
+      "imf_skip": test_skip();
+      "imf_random": test_random();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    imf_tb_finish(int'(era_bundle_current));
+    errors += imf_tb_errors();
+    if (imf_tb_outputs_checked() < 1000 || imf_tb_bundles_checked() < 2)
+      fail($sformatf("too little compared: %0d outputs, %0d bundles", imf_tb_outputs_checked(),
+                     imf_tb_bundles_checked()));
+    if (errors == 0)
+      $display("tb_imf %s: PASS, %0d outputs and %0d bundles equal to the model, %0d windows skipped", test_name,
+               imf_tb_outputs_checked(), imf_tb_bundles_checked(), imf_tb_windows_skipped());
+    else $error("tb_imf %s: FAIL, %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule
