@@ -1,8 +1,10 @@
 // One complex adaptive notch stage. Each step the zero z predicts the input
 // from the state y1, the prediction error e is the filtered sample, and z moves
-// along e times conj(y1) with a step scaled by MU, M and the input power
-// exponent. Blanked samples coast. The stage also sums its input and output
-// powers over the window and, at the window end, decides whether it is engaged.
+// along e times conj(y1) with a step scaled by MU, 2M and the input power
+// exponent. We keep z as the top bits of a wider accumulator za, so the small
+// steps of a large M and MU add up. Blanked samples coast. The stage also sums
+// its input and output powers over the window and, at the window end, decides
+// whether it is engaged.
 module kap_imf_notch (
     clk,
     rst_n,
@@ -50,7 +52,7 @@ module kap_imf_notch (
   localparam Y_SUM_W = W_W + 2;
   localparam E_DIFF_W = W_W + 1;
   localparam P_W = IMF_X_W + IMF_Y_W + 1;
-  localparam P_WIDE_W = P_W + IMF_Z_FRAC;
+  localparam P_WIDE_W = P_W + IMF_ZA_FRAC;
   localparam Z_SUM_W = P_WIDE_W + 1;
   localparam SHIFT_W = 7;
   localparam SQUARE_W = 2 * IMF_X_W;
@@ -59,6 +61,7 @@ module kap_imf_notch (
   localparam JUMP_W = LOG_W + 1;
   localparam EXP_W = 6;
   localparam HOLD_W = IMF_NCFG_H_W;
+  localparam ZA_EXTRA = IMF_ZA_W - IMF_Z_W;
 
   input wire clk;
   input wire rst_n;
@@ -95,8 +98,8 @@ module kap_imf_notch (
   output wire sat_y;
   output wire sat_e;
 
-  reg signed [IMF_Z_W-1:0] z_i;
-  reg signed [IMF_Z_W-1:0] z_q;
+  reg signed [IMF_ZA_W-1:0] za_i;
+  reg signed [IMF_ZA_W-1:0] za_q;
   reg signed [IMF_Y_W-1:0] y_i;
   reg signed [IMF_Y_W-1:0] y_q;
   reg [IMF_PEXP_W-1:0] pexp;
@@ -135,9 +138,12 @@ module kap_imf_notch (
   endfunction
 
   // State at this step: a load that turns the stage on or off restarts it
-  wire signed [IMF_Z_W-1:0] z_i_now = start ? start_z[IMF_Z_W-1:0] : stop ? {IMF_Z_W{1'b0}} : z_i;
-  wire signed [IMF_Z_W-1:0] z_q_now = start ? start_z[2*IMF_Z_W-1:IMF_Z_W]
-                                            : stop ? {IMF_Z_W{1'b0}} : z_q;
+  wire signed [IMF_ZA_W-1:0] za_i_now = start ? {start_z[IMF_Z_W-1:0], {ZA_EXTRA{1'b0}}}
+                                      : stop ? {IMF_ZA_W{1'b0}} : za_i;
+  wire signed [IMF_ZA_W-1:0] za_q_now = start ? {start_z[2*IMF_Z_W-1:IMF_Z_W], {ZA_EXTRA{1'b0}}}
+                                      : stop ? {IMF_ZA_W{1'b0}} : za_q;
+  wire signed [IMF_Z_W-1:0] z_i_now = za_i_now[IMF_ZA_W-1:ZA_EXTRA];
+  wire signed [IMF_Z_W-1:0] z_q_now = za_q_now[IMF_ZA_W-1:ZA_EXTRA];
   wire signed [IMF_Y_W-1:0] y_i_now = (start || stop) ? {IMF_Y_W{1'b0}} : y_i;
   wire signed [IMF_Y_W-1:0] y_q_now = (start || stop) ? {IMF_Y_W{1'b0}} : y_q;
   wire [IMF_PEXP_W-1:0] pexp_now = start ? IMF_PEXP_INIT : pexp;
@@ -247,35 +253,36 @@ module kap_imf_notch (
   wire signed [P_W-1:0] p_i = e_i * y_i_now + e_q * y_q_now;
   wire signed [P_W-1:0] p_q = e_q * y_i_now - e_i * y_q_now;
   wire [SHIFT_W-1:0] step_shift = {{(SHIFT_W - IMF_NCFG_MU_W) {1'b0}}, mu_shift}
-      + {{(SHIFT_W - IMF_NCFG_M_W) {1'b0}}, m_shift} + {{(SHIFT_W - IMF_PEXP_W) {1'b0}}, pexp_now};
-  wire signed [P_WIDE_W-1:0] p_wide_i = {p_i, {IMF_Z_FRAC{1'b0}}};
-  wire signed [P_WIDE_W-1:0] p_wide_q = {p_q, {IMF_Z_FRAC{1'b0}}};
+      + {{(SHIFT_W - IMF_NCFG_M_W - 1) {1'b0}}, m_shift, 1'b0}
+      + {{(SHIFT_W - IMF_PEXP_W) {1'b0}}, pexp_now};
+  wire signed [P_WIDE_W-1:0] p_wide_i = {p_i, {IMF_ZA_FRAC{1'b0}}};
+  wire signed [P_WIDE_W-1:0] p_wide_q = {p_q, {IMF_ZA_FRAC{1'b0}}};
   wire signed [P_WIDE_W-1:0] z_step_i = p_wide_i >>> step_shift;
   wire signed [P_WIDE_W-1:0] z_step_q = p_wide_q >>> step_shift;
-  wire signed [Z_SUM_W-1:0] z_sum_i = {{(Z_SUM_W - IMF_Z_W) {z_i_now[IMF_Z_W-1]}}, z_i_now}
+  wire signed [Z_SUM_W-1:0] z_sum_i = {{(Z_SUM_W - IMF_ZA_W) {za_i_now[IMF_ZA_W-1]}}, za_i_now}
       + {{(Z_SUM_W - P_WIDE_W) {z_step_i[P_WIDE_W-1]}}, z_step_i};
-  wire signed [Z_SUM_W-1:0] z_sum_q = {{(Z_SUM_W - IMF_Z_W) {z_q_now[IMF_Z_W-1]}}, z_q_now}
+  wire signed [Z_SUM_W-1:0] z_sum_q = {{(Z_SUM_W - IMF_ZA_W) {za_q_now[IMF_ZA_W-1]}}, za_q_now}
       + {{(Z_SUM_W - P_WIDE_W) {z_step_q[P_WIDE_W-1]}}, z_step_q};
-  wire [IMF_Z_W-1:0] z_next_i;
-  wire [IMF_Z_W-1:0] z_next_q;
+  wire [IMF_ZA_W-1:0] za_next_i;
+  wire [IMF_ZA_W-1:0] za_next_q;
   wire z_i_clamped;
   wire z_q_clamped;
 
   kap_imf_sat #(
       .IN_W (Z_SUM_W),
-      .OUT_W(IMF_Z_W)
+      .OUT_W(IMF_ZA_W)
   ) u_z_i (
       .value  (z_sum_i),
-      .result (z_next_i),
+      .result (za_next_i),
       .clamped(z_i_clamped)
   );
 
   kap_imf_sat #(
       .IN_W (Z_SUM_W),
-      .OUT_W(IMF_Z_W)
+      .OUT_W(IMF_ZA_W)
   ) u_z_q (
       .value  (z_sum_q),
-      .result (z_next_q),
+      .result (za_next_q),
       .clamped(z_q_clamped)
   );
 
@@ -286,17 +293,21 @@ module kap_imf_notch (
   // Recursion
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      z_i <= {IMF_Z_W{1'b0}};
-      z_q <= {IMF_Z_W{1'b0}};
-      y_i <= {IMF_Y_W{1'b0}};
-      y_q <= {IMF_Y_W{1'b0}};
+      za_i <= {IMF_ZA_W{1'b0}};
+      za_q <= {IMF_ZA_W{1'b0}};
+      y_i  <= {IMF_Y_W{1'b0}};
+      y_q  <= {IMF_Y_W{1'b0}};
     end else if (step) begin
-      z_i <= adapting ? z_next_i : z_i_now;
-      z_q <= adapting ? z_next_q : z_q_now;
-      y_i <= y_next_i;
-      y_q <= y_next_q;
+      za_i <= adapting ? za_next_i : za_i_now;
+      za_q <= adapting ? za_next_q : za_q_now;
+      y_i  <= y_next_i;
+      y_q  <= y_next_q;
     end
   end
+
+  // Zero for the status
+  wire signed [IMF_Z_W-1:0] z_i = za_i[IMF_ZA_W-1:ZA_EXTRA];
+  wire signed [IMF_Z_W-1:0] z_q = za_q[IMF_ZA_W-1:ZA_EXTRA];
 
   // Output register
   always @(posedge clk or negedge rst_n) begin
@@ -347,7 +358,8 @@ module kap_imf_notch (
   wire auto_mode = mode_active == IMF_MODE_AUTO;
   wire [HOLD_W:0] hold_count = hold + 1'b1;
   wire quiet = in_scaled < out_off;
-  wire hold_full = quiet && (hold_count == {1'b0, hold_limit});
+  // A load can lower H below the running count
+  wire hold_full = quiet && (hold_count >= {1'b0, hold_limit});
   wire signed [JUMP_W-1:0] log_ratio = log_eighths(sum_in) - log_eighths(sum_out);
 
   assign power_in = mean_in[IMF_POW_W-1:0];
