@@ -169,3 +169,66 @@ gives the fault shown, its severity, the fix and the test or run that covers it.
      - medium
      - A trial is judged on the Doppler its result reports (the fine one when the fine stage ran), with the code phase within one chip as before, and the test prints the count judged on the best bin beside it (56 of 64 for epidote). The detection target is unchanged. Every snapshot and result still matches the reference model.
      - ``acq_detection_42dbhz`` (seeds epidote, spinel, zircon)
+
+Interference mitigation review
+------------------------------
+
+The plan of the interference mitigation front end was reviewed before its design work by
+a reviewer who had only the requirements and the plan. Rows IMF-1 to IMF-7 are that
+review. Rows IMF-8 and IMF-9 were found later, while the model and the RTL were written
+from the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - IMF-1
+     - A stage is engaged on a CW of 4 LSB with M = 8 and a 56-sample pulse is blanked to zero. With ``x = 0`` the stage puts the inverted jammer into the whole blanked span, and the jammer leaks for about 256 samples after every pulse.
+     - high
+     - On a blanked sample the stage coasts on ``x = w >>> M``, so ``y1 = w``, ``e = 0`` and ``z`` holds.
+     - ``imf_cw_pulses``; unit runs ``imf_blank_fixed`` and ``imf_random``
+   * - IMF-2
+     - Before a stage engages the gain settles on the jammer's level. At the engage the level drops about 7 times at 20 dB JNR, and about 23 windows pass at one gain step per window with most output samples rounding to zero.
+     - medium
+     - At an engage or release ``g`` jumps by four steps per octave of the stage's measured power ratio, then resumes one step per window.
+     - ``imf_gain_jump_20db``; unit run ``imf_notch_auto``
+   * - IMF-3
+     - An apply is in flight, firmware applies a second set and starts editing a third. A resend would carry the half-edited registers under the second set's sequence number.
+     - high
+     - IMF_APPLY copies the registers and the sequence number into an applied set, and every transfer and resend takes the applied set.
+     - ``imf_apply_in_transfer``; unit runs ``imf_apply_race`` and ``imf_sample_reset``; the ``imf_cfg`` proof of ``make formal``
+   * - IMF-4
+     - A wideband level rise of 12 dB blanks every sample of a window, and an adaptive threshold from the mean of unblanked samples is 0/0, so the stream stays zero or blanking silently stops.
+     - high
+     - The threshold is ``K/8`` times the mean of ``min(16 m, T)`` over the whole window, floored at THR, so a fully blanked window raises it by ``K/8`` and blanking lets go.
+     - ``imf_level_step_12db``; unit run ``imf_level_step``
+   * - IMF-5
+     - The LMS step ``>>> (MU + Pexp)`` ignores the ``2^M`` gain of ``y1``, and ``z`` saturates within a few samples at M = 8, MU = 6.
+     - medium
+     - The plan's fix, ``>>> (MU + M + Pexp)``, still saturated ``z`` at MU = 0 and 1 for every M in the model (IMF-8). The step is now ``>>> (MU + 2M + Pexp)`` on a zero with eight more fractional bits.
+     - unit run ``imf_extremes``
+   * - IMF-6
+     - Firmware reads the first status register and never the last, so a hold on the status blocks the next window's update or tears the next read.
+     - medium
+     - A read of IMF_STAT_WINDOW copies the live status into a read copy, and nothing is held.
+     - ``imf_partial_status_read``
+   * - IMF-7
+     - An engage and a release inside skipped windows (core slow or in reset) raise no interrupt.
+     - medium
+     - Events are sticky on the sample side until a bundle carries them. A core reset also resets the sample side, whose configuration then has every stage off, so no event can arise during it and events not yet carried are cleared with the core's interrupt state.
+     - ``imf_events_core_reset``; unit runs ``imf_skip`` and ``imf_core_reset``
+   * - IMF-8
+     - With the step ``>>> (MU + M + Pexp)`` an NLMS gain of up to ``2^(1-MU)`` meets a resonator that remembers about ``2^M`` samples. A CW at 15 dB JNR drove ``z`` to saturation at MU = 0 and 1 for M = 2 to 9 in the model, and at M = 9 the update rounded away before the stage could move.
+     - high
+     - The step is normalized by ``2^(2M)`` and the zero is accumulated with eight more fractional bits. In model runs of 300,000 samples with the same CW, every M and MU then ran without saturation, and the stage converged from a start zero of 1.0 for MU up to 8 at M = 2 to 6 and up to 2 at M = 9.
+     - unit run ``imf_extremes``
+   * - IMF-9
+     - After a load lowers ``H`` below a stage's running hold count, a release tested on equality never comes.
+     - low
+     - A stage releases once its hold count is ``H`` or more.
+     - unit run ``imf_random``

@@ -272,11 +272,21 @@ At its step a stage takes the input word ``x`` and its blank flag, and with ``y1
    y1  = sat22(xe + w - wm)
    e   = blanked ? 0 : sat12(xe - wm)
    p   = e ⊗ conj(y1p)
-   za <- sat24(za + ((p << 22) >>> (MU + 2 M + Pexp)))   (mode not off, sample not blanked)
+   zn  = sat24(za + ((p << 22) >>> (MU + 2 M + Pexp)))
+   za <- zn    (mode not off, sample not blanked, and zn within the bound below)
 
 On a blanked sample the stage coasts: ``y1`` rotates on at the interferer's frequency, the
 output is 0 and ``z`` holds. In mode off ``za`` is held at 0, so ``y1 = x`` and ``e = x``.
 A load that sets ``z`` to a start zero ``Z`` sets ``za = Z << 8``.
+
+The update keeps the zero on or inside the unit circle. With ``c = zn >>> 8`` and
+``|c|^2 = cI^2 + cQ^2``, ``zn`` is taken only when ``|c|^2 <= 2^28`` or ``|c|^2 < |z|^2``,
+otherwise ``za`` keeps its value. The second case lets a start zero outside the circle
+move inwards. Outside the circle the pole ``k z`` could leave it too, and a coast of a
+few tens of samples (``y1 = z y1p``) would then grow ``y1`` by ``|z|`` per sample, so the
+first samples after a pulse would throw ``z`` off. The ``z`` saturation flag is set when
+the ``sat24`` clamps, whether or not ``zn`` is then taken, and a rejected update sets no
+flag of its own.
 
 The step is normalized by the input power through ``Pexp`` and by ``2^(2M)``: one
 ``2^M`` for the resonance gain of ``y1`` and one for the resonator's memory of about
