@@ -175,7 +175,7 @@ Interference mitigation review
 
 The plan of the interference mitigation front end was reviewed before its design work by
 a reviewer who had only the requirements and the plan. Rows IMF-1 to IMF-7 are that
-review. Rows IMF-8 and IMF-9 were found later, while the model and the RTL were written
+review. Rows IMF-8 to IMF-10 were found later, while the model and the RTL were written
 from the specification.
 
 .. list-table::
@@ -232,3 +232,8 @@ from the specification.
      - low
      - A stage releases once its hold count is ``H`` or more.
      - unit run ``imf_random``
+   * - IMF-10
+     - A CW with 64-sample pulses every 640 samples, blanked. While a stage converges its zero can sit a few percent outside the unit circle, the coast ``y1 = z y1p`` then grows ``y1`` by ``|z|`` per blanked sample, and the first samples after the pulse throw ``z`` to saturation. In the model this happened at MU = 0 to 2 for every M.
+     - high
+     - An update is taken only if it leaves the zero on or inside the unit circle, or moves it inwards. In the same model runs every M and MU then ran without saturation.
+     - ``imf_cw_pulses``; unit run ``imf_random``
