@@ -272,7 +272,8 @@ At its step a stage takes the input word ``x`` and its blank flag, and with ``y1
    y1  = sat22(xe + w - wm)
    e   = blanked ? 0 : sat12(xe - wm)
    p   = e ⊗ conj(y1p)
-   zn  = sat24(za + ((p << 22) >>> (MU + 2 M + Pexp)))
+   s   = MU + 2 M + Pexp
+   zn  = sat24(za + (((p << 22) + 2^(s-1)) >>> s))
    za <- zn    (mode not off, sample not blanked, and zn within the bound below)
 
 On a blanked sample the stage coasts: ``y1`` rotates on at the interferer's frequency, the
@@ -293,7 +294,9 @@ The step is normalized by the input power through ``Pexp`` and by ``2^(2M)``: on
 ``2^M`` samples, which the adaptation must not outrun. With this step a stage is stable
 for every ``MU`` from 0 to 15 at every ``M``, and ``MU`` trades the speed of convergence
 against the jitter of ``z``. The extra fractional bits of ``za`` let the small steps of a
-large ``M`` and ``MU`` accumulate instead of rounding away. A stage with a large ``M``
+large ``M`` and ``MU`` accumulate, and the step is rounded to nearest, because a floor
+would add half an LSB of ``za`` towards minus infinity at every step, which at a large
+``M`` and ``MU`` is far more than the step itself. A stage with a large ``M``
 converges slowly from a start zero far from the interferer, so firmware can acquire with
 a small ``M`` and then apply a larger one, which keeps ``z`` because the mode does not
 change.
