@@ -56,6 +56,8 @@ module kap_imf_notch (
   localparam Z_SUM_W = P_WIDE_W + 1;
   localparam SHIFT_W = 7;
   localparam SQUARE_W = 2 * IMF_X_W;
+  localparam Z_POWER_W = 2 * IMF_Z_W;
+  localparam [Z_POWER_W-1:0] UNIT_POWER = 1 << (2 * IMF_Z_FRAC);
   localparam RATIO_PROD_W = IMF_POW_SUM_W + IMF_RATIO_W;
   localparam LOG_W = 9;
   localparam JUMP_W = LOG_W + 1;
@@ -149,6 +151,12 @@ module kap_imf_notch (
   wire [IMF_PEXP_W-1:0] pexp_now = start ? IMF_PEXP_INIT : pexp;
   wire engaged_now = (mode == IMF_MODE_FORCED) || ((mode == IMF_MODE_AUTO) && engaged);
   wire adapting = (mode != IMF_MODE_OFF) && !in_blank;
+
+  // Power limit of the next zero: the unit circle (2^28), or just below the
+  // power of the current zero when that is larger. It comes from the current
+  // zero alone, so only one compare waits for the update.
+  wire [Z_POWER_W-1:0] z_power = z_i_now * z_i_now + z_q_now * z_q_now;
+  wire [Z_POWER_W-1:0] z_limit = (z_power > UNIT_POWER) ? z_power - 1'b1 : UNIT_POWER;
 
   // Prediction; the low product bits fall to the shift by 14
   /* verilator lint_off UNUSEDSIGNAL */
@@ -257,8 +265,17 @@ module kap_imf_notch (
       + {{(SHIFT_W - IMF_PEXP_W) {1'b0}}, pexp_now};
   wire signed [P_WIDE_W-1:0] p_wide_i = {p_i, {IMF_ZA_FRAC{1'b0}}};
   wire signed [P_WIDE_W-1:0] p_wide_q = {p_q, {IMF_ZA_FRAC{1'b0}}};
-  wire signed [P_WIDE_W-1:0] z_step_i = p_wide_i >>> step_shift;
-  wire signed [P_WIDE_W-1:0] z_step_q = p_wide_q >>> step_shift;
+
+  // Rounded to nearest: shift one short, add one, halve. The shift is at least
+  // four, because M is at least two.
+  wire [SHIFT_W-1:0] half_shift = step_shift - 1'b1;
+  wire signed [P_WIDE_W-1:0] z_half_i = p_wide_i >>> half_shift;
+  wire signed [P_WIDE_W-1:0] z_half_q = p_wide_q >>> half_shift;
+  wire signed [P_WIDE_W-1:0] round_one = $signed({{(P_WIDE_W - 1) {1'b0}}, 1'b1});
+  wire signed [P_WIDE_W-1:0] z_round_i = z_half_i + round_one;
+  wire signed [P_WIDE_W-1:0] z_round_q = z_half_q + round_one;
+  wire signed [P_WIDE_W-1:0] z_step_i = z_round_i >>> 1;
+  wire signed [P_WIDE_W-1:0] z_step_q = z_round_q >>> 1;
   wire signed [Z_SUM_W-1:0] z_sum_i = {{(Z_SUM_W - IMF_ZA_W) {za_i_now[IMF_ZA_W-1]}}, za_i_now}
       + {{(Z_SUM_W - P_WIDE_W) {z_step_i[P_WIDE_W-1]}}, z_step_i};
   wire signed [Z_SUM_W-1:0] z_sum_q = {{(Z_SUM_W - IMF_ZA_W) {za_q_now[IMF_ZA_W-1]}}, za_q_now}
@@ -286,6 +303,15 @@ module kap_imf_notch (
       .clamped(z_q_clamped)
   );
 
+  // Bound. An update that leaves z outside the unit circle and no closer to it
+  // is dropped, because a coast over a pulse would grow y1 by |z| per sample.
+  // A dropped update still reports its clamp.
+  wire signed [IMF_Z_W-1:0] z_next_i = za_next_i[IMF_ZA_W-1:ZA_EXTRA];
+  wire signed [IMF_Z_W-1:0] z_next_q = za_next_q[IMF_ZA_W-1:ZA_EXTRA];
+  wire [Z_POWER_W-1:0] z_next_power = z_next_i * z_next_i + z_next_q * z_next_q;
+  wire within_bound = z_next_power <= z_limit;
+  wire take_update = adapting && within_bound;
+
   assign sat_z = adapting && (z_i_clamped || z_q_clamped);
   assign sat_y = y_i_clamped || y_q_clamped;
   assign sat_e = !in_blank && (e_i_clamped || e_q_clamped);
@@ -298,8 +324,8 @@ module kap_imf_notch (
       y_i  <= {IMF_Y_W{1'b0}};
       y_q  <= {IMF_Y_W{1'b0}};
     end else if (step) begin
-      za_i <= adapting ? za_next_i : za_i_now;
-      za_q <= adapting ? za_next_q : za_q_now;
+      za_i <= take_update ? za_next_i : za_i_now;
+      za_q <= take_update ? za_next_q : za_q_now;
       y_i  <= y_next_i;
       y_q  <= y_next_q;
     end
