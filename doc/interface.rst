@@ -281,9 +281,10 @@ output is 0 and ``z`` holds. In mode off ``za`` is held at 0, so ``y1 = x`` and 
 A load that sets ``z`` to a start zero ``Z`` sets ``za = Z << 8``.
 
 The update keeps the zero on or inside the unit circle. With ``c = zn >>> 8`` and
-``|c|^2 = cI^2 + cQ^2``, ``zn`` is taken only when ``|c|^2 <= 2^28`` or ``|c|^2 < |z|^2``,
+``|c|^2 = cI^2 + cQ^2``, ``zn`` is taken only when ``|c|^2 <= 2^28`` or ``|c|^2 <= |z|^2``,
 otherwise ``za`` keeps its value. The second case lets a start zero outside the circle
-move inwards. Outside the circle the pole ``k z`` could leave it too, and a coast of a
+move inwards, also by steps below one LSB of ``z``, which build up in ``za`` while ``c``
+stays equal to ``z``. Outside the circle the pole ``k z`` could leave it too, and a coast of a
 few tens of samples (``y1 = z y1p``) would then grow ``y1`` by ``|z|`` per sample, so the
 first samples after a pulse would throw ``z`` off. The ``z`` saturation flag is set when
 the ``sat24`` clamps, whether or not ``zn`` is then taken, and a rejected update sets no

@@ -156,7 +156,7 @@ module kap_imf_notch (
   // power of the current zero when that is larger. It comes from the current
   // zero alone, so only one compare waits for the update.
   wire [Z_POWER_W-1:0] z_power = z_i_now * z_i_now + z_q_now * z_q_now;
-  wire [Z_POWER_W-1:0] z_limit = (z_power > UNIT_POWER) ? z_power - 1'b1 : UNIT_POWER;
+  wire [Z_POWER_W-1:0] z_limit = (z_power > UNIT_POWER) ? z_power : UNIT_POWER;
 
   // Prediction; the low product bits fall to the shift by 14
   /* verilator lint_off UNUSEDSIGNAL */
@@ -303,9 +303,10 @@ module kap_imf_notch (
       .clamped(z_q_clamped)
   );
 
-  // Bound. An update that leaves z outside the unit circle and no closer to it
-  // is dropped, because a coast over a pulse would grow y1 by |z| per sample.
-  // A dropped update still reports its clamp.
+  // Bound. An update that leaves z outside the unit circle and farther out than
+  // it was is dropped, because a coast over a pulse would grow y1 by |z| per
+  // sample. Equal passes, so steps below one LSB of z still build up in za. A
+  // dropped update still reports its clamp.
   wire signed [IMF_Z_W-1:0] z_next_i = za_next_i[IMF_ZA_W-1:ZA_EXTRA];
   wire signed [IMF_Z_W-1:0] z_next_q = za_next_q[IMF_ZA_W-1:ZA_EXTRA];
   wire [Z_POWER_W-1:0] z_next_power = z_next_i * z_next_i + z_next_q * z_next_q;
