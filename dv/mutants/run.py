@@ -182,7 +182,7 @@ def run_test(folder, list_path, test, options):
         return "time-out", "wall-clock limit"
     with open(log) as handle:
         text = handle.read()
-    results = re.findall(r"^(PASS|FAIL|KNOWN)\s+(\S+)\s+[\d.]+ s\s*(.*)$", text, re.M)
+    results = re.findall(r"^(PASS|FAIL|KNOWN)\s+(\S+)\s+[\d.]+ s[ \t]*(.*)$", text, re.M)
     if not results:
         return "error", "test runner gave no result, see " + log
     failed = [(label, reason) for state, label, reason in results if state != "PASS"]
