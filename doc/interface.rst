@@ -382,6 +382,12 @@ applied set is sent. While the sample side is not loaded the core side sends the
 set again without being asked (after a core reset, the applied set is the registers'
 reset values with sequence number 0).
 
+The crossings rely on the clock ratio of "Clocks and resets": the core clock rises
+between any two sample clock edges, and a sample-side reset lasts at least three core
+clock edges. With both clocks running and a valid sample at every sample clock, an apply
+is loaded within 14 rounds, where a round is the time in which both clocks have risen
+at least once, and a transfer is complete within 10 rounds.
+
 The sample side loads a bundle at the first step after it sees the request, and only at
 a step, so with the sample clock stopped or no valid samples an apply stays pending. The
 loaded set is in effect from that step (the *load step*) on, for every part: at the load
@@ -706,6 +712,9 @@ default gain band (``A16`` from 56 to 80, about 2.2 to 3.2 LSB per part) with a 
 loss of 0.05 to 0.07 dB. A CW close to the signal's carrier is despread by the code's
 spectrum rather than as white noise, which makes it up to ``10 log10(f_s T_c)`` = 11.9 dB
 worse at 16 MSPS than the mitigation-off column says, so that column is the best case.
+The same holds for the intermodulation products that the ADC makes of two CWs, which
+the ideal-notch column counts as white noise. One of them can land close to a carrier
+and cost a few tenths of a dB more than the table gives.
 
 Register map
 ------------
