@@ -102,6 +102,22 @@ static unsigned popcount16(unsigned bits) {
   return count;
 }
 
+// Shift right rounded to nearest, a half rounded up. The notch step p << 22 is at most 2^55
+// in magnitude, so a shift past 62 rounds it to 0.
+static int64_t round_shift(int64_t value, int bits) {
+  if (bits <= 0) return value;
+  if (bits > 62) return 0;
+  return kap_imf_shift(value + ((int64_t)1 << (bits - 1)), bits);
+}
+
+// Zero accumulator, eight fractional bits below z
+static void set_zero(kap_imf_stage *st, int32_t za_i, int32_t za_q) {
+  st->za_i = za_i;
+  st->za_q = za_q;
+  st->z_i = (int32_t)kap_imf_shift(za_i, 8);
+  st->z_q = (int32_t)kap_imf_shift(za_q, 8);
+}
+
 void kap_imf_reset_cfg(uint32_t cfg[9]) {
   cfg[KAP_IMF_CFG_CTRL] = KAP_IMF_RESET_CTRL;
   cfg[KAP_IMF_CFG_BLANK] = KAP_IMF_RESET_BLANK;
@@ -170,14 +186,12 @@ static void do_load(kap_imf_model *m, uint32_t *old_cfg) {
     unsigned new_mode = ctrl_mode(m->cfg, s);
     if (old_mode == KAP_IMF_MODE_OFF && new_mode != KAP_IMF_MODE_OFF) {
       uint32_t zero = stage_zero(m->cfg, s);
-      st->z_i = (int16_t)(zero & 0xFFFFu);
-      st->z_q = (int16_t)(zero >> 16);
+      set_zero(st, (int32_t)(int16_t)(zero & 0xFFFFu) * 256, (int32_t)(int16_t)(zero >> 16) * 256);
       st->y1_i = 0;
       st->y1_q = 0;
     }
     if (new_mode == KAP_IMF_MODE_OFF) {
-      st->z_i = 0;
-      st->z_q = 0;
+      set_zero(st, 0, 0);
       st->y1_i = 0;
       st->y1_q = 0;
     }
@@ -209,10 +223,7 @@ static void stage_step(kap_imf_model *m, int s, int32_t x_i, int32_t x_q, int bl
   unsigned flag_z = s ? KAP_IMF_FLAG_Z2 : KAP_IMF_FLAG_Z1;
   unsigned flag_y = s ? KAP_IMF_FLAG_Y2 : KAP_IMF_FLAG_Y1;
   unsigned flag_e = s ? KAP_IMF_FLAG_E2 : KAP_IMF_FLAG_E1;
-  if (mode == KAP_IMF_MODE_OFF) {
-    st->z_i = 0;
-    st->z_q = 0;
-  }
+  if (mode == KAP_IMF_MODE_OFF) set_zero(st, 0, 0);
 
   int64_t yp_i = st->y1_i;
   int64_t yp_q = st->y1_q;
@@ -242,12 +253,20 @@ static void stage_step(kap_imf_model *m, int s, int32_t x_i, int32_t x_q, int bl
   // p = e (x) conj(y1p)
   int64_t p_i = out_i * yp_i + out_q * yp_q;
   int64_t p_q = out_q * yp_i - out_i * yp_q;
+  // zn = sat24(za + (((p << 22) + 2^(s-1)) >>> s)), s = MU + 2 M + Pexp; |p| <= 2^33
   if (mode != KAP_IMF_MODE_OFF && !blanked) {
-    int bits = mu + m_shift + st->pexp;
+    int bits = mu + 2 * m_shift + st->pexp;
     int clamp_z = 0;
-    st->z_i = (int32_t)saturate(st->z_i + kap_imf_shift(p_i * 16384, bits), 16, &clamp_z);
-    st->z_q = (int32_t)saturate(st->z_q + kap_imf_shift(p_q * 16384, bits), 16, &clamp_z);
+    int64_t zn_i = saturate(st->za_i + round_shift(p_i * ((int64_t)1 << 22), bits), 24, &clamp_z);
+    int64_t zn_q = saturate(st->za_q + round_shift(p_q * ((int64_t)1 << 22), bits), 24, &clamp_z);
     if (clamp_z) m->flags |= flag_z;
+
+    // Unit circle bound: a clamp sets the flag even when zn is then rejected
+    int64_t c_i = kap_imf_shift(zn_i, 8);
+    int64_t c_q = kap_imf_shift(zn_q, 8);
+    int64_t c_squared = c_i * c_i + c_q * c_q;
+    int64_t z_squared = (int64_t)st->z_i * st->z_i + (int64_t)st->z_q * st->z_q;
+    if (c_squared <= ((int64_t)1 << 28) || c_squared <= z_squared) set_zero(st, (int32_t)zn_i, (int32_t)zn_q);
   }
 
   if (!blanked) {

@@ -90,7 +90,10 @@ typedef struct {
   int filtered;
 } kap_imf_word;
 
+// The zero z is za >>> 8, refreshed with every change of za
 typedef struct {
+  int32_t za_i;
+  int32_t za_q;
   int32_t z_i;
   int32_t z_q;
   int64_t y1_i;

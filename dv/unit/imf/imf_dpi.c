@@ -25,10 +25,13 @@ extern "C" {
 #define TB_MAX_WINDOWS 65536
 #define TB_SEARCH_STEPS 512
 #define TB_REPORT_LIMIT 12
+#define TB_ALTERNATIVES 64
 
 typedef struct {
   uint32_t cfg[KAP_IMF_CFG_WORDS];
   unsigned seq;
+  int era;
+  uint64_t step;
 } tb_apply;
 
 typedef struct {
@@ -63,6 +66,25 @@ static uint32_t last_resolved;
 /* Model at the last confirmed step, and the outputs compared so far */
 static kap_imf_model base;
 static uint64_t outputs_checked;
+
+/* The state before the last load that more than one guess fitted, and the guesses not
+ * taken, to go back to when a later bundle disagrees. A guess is the reported load alone
+ * (length 1) or a hidden load before it (length 2). */
+typedef struct {
+  int active;
+  kap_imf_model base;
+  uint64_t outputs_checked;
+  uint64_t bundles_checked;
+  uint32_t last_resolved;
+  int load_count;
+  int alternatives;
+  int next;
+  int current;
+  int length[TB_ALTERNATIVES];
+  tb_load pair[TB_ALTERNATIVES][2];
+} tb_checkpoint;
+
+static tb_checkpoint checkpoint;
 
 static int errors;
 static int reported;
@@ -102,6 +124,8 @@ int imf_tb_apply(int seq) {
   }
   memcpy(applies[apply_count].cfg, staged_cfg, sizeof staged_cfg);
   applies[apply_count].seq = (unsigned)seq & 0xFu;
+  applies[apply_count].era = era;
+  applies[apply_count].step = input_count;
   apply_count++;
   return seq;
 }
@@ -116,6 +140,7 @@ static void new_era(void) {
   last_resolved = 0;
   kap_imf_init(&base);
   outputs_checked = 0;
+  checkpoint.active = 0;
 }
 
 void imf_tb_input(int in_i, int in_q) {
@@ -329,16 +354,32 @@ static void resolve(uint32_t target) {
   int good = run.reached && !run.output_errors && !run.bundle_errors;
 
   /* A load hidden by the next one in the same window: try each apply in between at each
-   * step before the reported load */
-  if (!good && new_apply >= 0 && count < TB_MAX_LOADS) {
+   * step before the reported load, but not before the apply was written. Several steps
+   * can fit the outputs and the bundle and still leave different fraction bits in a
+   * stage's zero accumulator, and so can the reported load alone where an apply in
+   * between was loaded for a few steps only. We take the reported load alone when it
+   * fits, else the earliest hidden load, and keep the other guesses in case a later
+   * bundle disagrees. */
+  if (new_apply >= 0 && count == load_count + 1 && count < TB_MAX_LOADS - 1 &&
+      (!good || new_apply - 1 > previous_apply)) {
     int first_apply = previous_apply < 0 ? 0 : previous_apply;
+    if (good) first_apply = previous_apply + 1;
     uint64_t first_step = kap_imf_steps(&base);
     if (load_step > TB_SEARCH_STEPS && first_step < load_step - TB_SEARCH_STEPS)
       first_step = load_step - TB_SEARCH_STEPS;
     static tb_load hidden[TB_MAX_LOADS];
+    static tb_checkpoint found;
+    found.alternatives = 0;
+    if (good) {
+      found.pair[0][0] = trial[load_count];
+      found.length[0] = 1;
+      found.alternatives = 1;
+    }
     if (first_apply < new_apply - 4) first_apply = new_apply - 4;
-    for (int a = new_apply - 1; a >= first_apply && !good; a--) {
-      for (uint64_t t = first_step; t < load_step && !good; t++) {
+    for (int a = new_apply - 1; a >= first_apply && found.alternatives < TB_ALTERNATIVES; a--) {
+      uint64_t written = applies[a].era == era ? applies[a].step : 0;
+      for (uint64_t t = written > first_step ? written : first_step;
+           t < load_step && found.alternatives < TB_ALTERNATIVES; t++) {
         if (find_load(loads, load_count, t) >= 0) continue;
         memcpy(hidden, loads, sizeof(tb_load) * (size_t)load_count);
         hidden[load_count].step = t;
@@ -350,14 +391,83 @@ static void resolve(uint32_t target) {
         uint64_t attempt_outputs = 0;
         replay(hidden, load_count + 2, target, 0, &attempt, &attempt_stop, &attempt_outputs);
         if (attempt.reached && !attempt.output_errors && !attempt.bundle_errors) {
-          good = 1;
-          memcpy(trial, hidden, sizeof(tb_load) * (size_t)(load_count + 2));
-          count = load_count + 2;
-          inferred_loads++;
-          printf("imf model: era %d: sequence %u loaded at step %llu before sequence %u at step %llu\n", era,
-                 applies[a].seq, (unsigned long long)t, seq, (unsigned long long)load_step);
+          found.pair[found.alternatives][0] = hidden[load_count];
+          found.pair[found.alternatives][1] = hidden[load_count + 1];
+          found.length[found.alternatives] = 2;
+          found.alternatives++;
         }
       }
+    }
+    if (found.alternatives && !good) {
+      good = 1;
+      memcpy(trial, loads, sizeof(tb_load) * (size_t)load_count);
+      trial[load_count] = found.pair[0][0];
+      trial[load_count + 1] = found.pair[0][1];
+      count = load_count + 2;
+      inferred_loads++;
+      printf("imf model: era %d: sequence %u loaded at step %llu before sequence %u at step %llu\n", era,
+             applies[found.pair[0][0].apply].seq, (unsigned long long)found.pair[0][0].step, seq,
+             (unsigned long long)load_step);
+    }
+    if (found.alternatives > 1) {
+      checkpoint = found;
+      checkpoint.active = 1;
+      checkpoint.next = 1;
+      checkpoint.current = 0;
+      checkpoint.base = base;
+      checkpoint.outputs_checked = outputs_checked;
+      checkpoint.bundles_checked = bundles_checked;
+      checkpoint.last_resolved = last_resolved;
+      checkpoint.load_count = load_count;
+    }
+  }
+
+  /* Back to the last ambiguous load, with the loads found since */
+  if (!good && checkpoint.active) {
+    static tb_load revised[TB_MAX_LOADS];
+    int first_later = checkpoint.load_count + checkpoint.length[checkpoint.current];
+    int later = count - first_later;
+    kap_imf_model saved_base = base;
+    uint64_t saved_outputs = outputs_checked;
+    uint32_t saved_resolved = last_resolved;
+    base = checkpoint.base;
+    outputs_checked = checkpoint.outputs_checked;
+    last_resolved = checkpoint.last_resolved;
+    for (; checkpoint.next < checkpoint.alternatives && !good && later >= 0; checkpoint.next++) {
+      int guess = checkpoint.next;
+      int length = checkpoint.length[guess];
+      int revised_count = checkpoint.load_count + length + later;
+      if (revised_count > TB_MAX_LOADS) continue;
+      memcpy(revised, trial, sizeof(tb_load) * (size_t)checkpoint.load_count);
+      for (int k = 0; k < length; k++) revised[checkpoint.load_count + k] = checkpoint.pair[guess][k];
+      memcpy(revised + checkpoint.load_count + length, trial + first_later, sizeof(tb_load) * (size_t)later);
+      tb_run attempt;
+      kap_imf_model attempt_stop;
+      uint64_t attempt_outputs = 0;
+      replay(revised, revised_count, target, 0, &attempt, &attempt_stop, &attempt_outputs);
+      if (attempt.reached && !attempt.output_errors && !attempt.bundle_errors) {
+        good = 1;
+        memcpy(trial, revised, sizeof(tb_load) * (size_t)revised_count);
+        count = revised_count;
+        inferred_loads += length - checkpoint.length[checkpoint.current];
+        checkpoint.current = guess;
+        outputs_total -= saved_outputs - checkpoint.outputs_checked;
+        bundles_checked = checkpoint.bundles_checked;
+        if (length == 2) {
+          printf("imf model: era %d: window %u puts a hidden load of sequence %u at step %llu\n", era, target,
+                 applies[revised[checkpoint.load_count].apply].seq,
+                 (unsigned long long)revised[checkpoint.load_count].step);
+        } else {
+          printf("imf model: era %d: window %u takes sequence %u at step %llu with no hidden load\n", era, target,
+                 applies[revised[checkpoint.load_count].apply].seq,
+                 (unsigned long long)revised[checkpoint.load_count].step);
+        }
+      }
+    }
+    if (!good) {
+      base = saved_base;
+      outputs_checked = saved_outputs;
+      last_resolved = saved_resolved;
     }
   }
 

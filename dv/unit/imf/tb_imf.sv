@@ -437,9 +437,36 @@ module tb_imf;
     check_passthrough = 1'b0;
   endtask
 
+  task automatic check_notch(input int mode, input int stage, input string label);
+    case (mode)
+      IMF_MODE_OFF: begin
+        if (stat[3] != 0 || stat[6] != 0) fail($sformatf("%s: zero not held at 0", label));
+        if (stat[9][1:0] != 0) fail($sformatf("%s: engaged", label));
+      end
+      IMF_MODE_MONITOR: begin
+        check_zero(stage, 0.15, label);
+        if (stat[9][1:0] != 0) fail($sformatf("%s: monitor engaged", label));
+      end
+      IMF_MODE_AUTO: begin
+        check_zero(stage, 0.15, label);
+        if (stat[9][stage] != 1'b1) fail($sformatf("%s: stage %0d not engaged", label, stage + 1));
+        if (!events_seen[stage ? IMF_EVENT_ENGAGE2 : IMF_EVENT_ENGAGE1])
+          fail($sformatf("%s: no engage event", label));
+        if (events_seen[stage ? IMF_EVENT_RELEASE2 : IMF_EVENT_RELEASE1])
+          fail($sformatf("%s: released on a jammer", label));
+      end
+      default: begin
+        check_zero(stage, 0.15, label);
+        if (stat[9][stage] != 1'b1) fail($sformatf("%s: forced stage not engaged", label));
+        if (events_seen[3:0] != 0) fail($sformatf("%s: forced stage raised events", label));
+      end
+    endcase
+    if (mode != IMF_MODE_OFF && stat[stage ? 8 : 5] >= stat[stage ? 7 : 4])
+      fail($sformatf("%s: output power %0d not below input power %0d", label, stat[stage ? 8 : 5],
+                     stat[stage ? 7 : 4]));
+  endtask
+
   task automatic test_notch(input int mode);
-    string label;
-    label = $sformatf("mode %0d", mode);
     noise_sigma = 1.0;
     cw_amp = 4.0;
     cw_freq = seeded_freq();
@@ -447,39 +474,23 @@ module tb_imf;
     resume_samples();
     run_steps(200);
 
-    // Stage 1 alone, then stage 2 alone
+    // Stage 1 alone, then stage 2 alone. Each acquires from the reset zero (1.0) with a
+    // small M, then tracks with M = 6, which keeps z because the mode does not change.
     for (int stage = 0; stage < 2; stage++) begin
       regs_reset();
       regs[0] = ctrl_word(0, 0, stage ? 0 : mode, stage ? mode : 0, 0, 8, 1);
-      regs[4 + 2 * stage] = stage_word(6, 6, 4, 'h30, 'h18);
+      regs[4 + 2 * stage] = stage_word(3, 4, 4, 'h30, 'h18);
       events_seen = '0;
       apply();
       run_steps(20000);
       wait_bundles(1);
-      case (mode)
-        IMF_MODE_OFF: begin
-          if (stat[3] != 0 || stat[6] != 0) fail($sformatf("%s: zero not held at 0", label));
-          if (stat[9][1:0] != 0) fail($sformatf("%s: engaged", label));
-        end
-        IMF_MODE_MONITOR: begin
-          check_zero(stage, 0.15, label);
-          if (stat[9][1:0] != 0) fail($sformatf("%s: monitor engaged", label));
-        end
-        IMF_MODE_AUTO: begin
-          check_zero(stage, 0.15, label);
-          if (stat[9][stage] != 1'b1) fail($sformatf("%s: stage %0d not engaged", label, stage + 1));
-          if (!events_seen[stage ? IMF_EVENT_ENGAGE2 : IMF_EVENT_ENGAGE1])
-            fail($sformatf("%s: no engage event", label));
-        end
-        default: begin
-          check_zero(stage, 0.15, label);
-          if (stat[9][stage] != 1'b1) fail($sformatf("%s: forced stage not engaged", label));
-          if (events_seen[3:0] != 0) fail($sformatf("%s: forced stage raised events", label));
-        end
-      endcase
-      if (mode != IMF_MODE_OFF && stat[stage ? 8 : 5] >= stat[stage ? 7 : 4])
-        fail($sformatf("%s: output power %0d not below input power %0d", label, stat[stage ? 8 : 5],
-                       stat[stage ? 7 : 4]));
+      check_notch(mode, stage, $sformatf("mode %0d", mode));
+
+      regs[4 + 2 * stage] = stage_word(6, 6, 4, 'h30, 'h18);
+      apply();
+      run_steps(10000);
+      wait_bundles(1);
+      check_notch(mode, stage, $sformatf("mode %0d at M 6", mode));
     end
     drain();
   endtask
@@ -532,9 +543,68 @@ module tb_imf;
     drain();
   endtask
 
+  function automatic real power_of_two(input int exponent);
+    real value;
+    value = 1.0;
+    for (int k = 0; k < exponent; k++) value *= 2.0;
+    for (int k = 0; k > exponent; k--) value /= 2.0;
+    return value;
+  endfunction
+
+  // The mean of the notch update for a tone of amplitude a words at w rad per sample in
+  // white noise of power n words per sample, with u = z e^-jw and g = 1 - rho u:
+  //   p = a^2 e^jw (1 - u) / |g|^2 - 2^-M z n / (1 - rho^2 |z|^2),  z += p / 2^(MU + 2 M + Pexp)
+  // The first term pulls z to e^jw, the second shrinks it by the noise in y1.
+  task automatic predict_zero(inout real zero_re, inout real zero_im, input int m, input int mu, input int pexp,
+                              input int steps);
+    real rho, tone, noise, scale, w_re, w_im, u_re, u_im, g_re, g_im, g2, p_re, p_im, shrink;
+    rho = 1.0 - power_of_two(-m);
+    tone = (16.0 * cw_amp) ** 2;
+    noise = 2.0 * 256.0 * (noise_sigma * noise_sigma + 1.0 / 12.0);
+    scale = power_of_two(-(mu + 2 * m + pexp));
+    w_re = $cos(2.0 * Pi * cw_freq);
+    w_im = $sin(2.0 * Pi * cw_freq);
+    for (int k = 0; k < steps; k++) begin
+      u_re = zero_re * w_re + zero_im * w_im;
+      u_im = zero_im * w_re - zero_re * w_im;
+      g_re = 1.0 - rho * u_re;
+      g_im = -rho * u_im;
+      g2 = g_re * g_re + g_im * g_im;
+      p_re = tone * ((1.0 - u_re) * w_re + u_im * w_im) / g2;
+      p_im = tone * ((1.0 - u_re) * w_im - u_im * w_re) / g2;
+      shrink = power_of_two(-m) * noise / (1.0 - rho * rho * (zero_re * zero_re + zero_im * zero_im));
+      zero_re += (p_re - shrink * zero_re) * scale;
+      zero_im += (p_im - shrink * zero_im) * scale;
+    end
+  endtask
+
+  function automatic int floor_log2(input longint value);
+    int e;
+    e = 0;
+    while (value > 1) begin
+      value >>= 1;
+      e++;
+    end
+    return e;
+  endfunction
+
+  task automatic wait_loaded();
+    do wait_bundles(1); while (stat[1][IMF_SEQ_W-1:0] != seq || !stat[1][4]);
+  endtask
+
+  // IMF-5, stage 1 at M = 2 and 9 with MU = 0 and 15. Each corner starts 0.25 rad off the
+  // jammer on the unit circle, as firmware would load a zero found with a small M, and
+  // runs 64 windows of 256 samples. A corner converges when:
+  //   MU = 0: the residual power summed over windows 4 (M = 2) or 48 (M = 9) to 63 is below
+  //   half the input power summed over the same windows, and at M = 9 z ends within
+  //   0.1 rad of the jammer (z jitters by design at M = 2 and MU = 0);
+  //   MU = 15: z ends where the mean update puts it, within half the predicted move plus
+  //   4 LSB, so it moves towards the jammer at the specified rate and no faster.
+  // No corner may set a saturation flag of stage 1.
   task automatic test_extremes();
     int ms[2] = '{2, 9};
     int mus[2] = '{0, 15};
+    localparam int Windows = 64;
     noise_sigma = 1.0;
     cw_amp = 3.0;
     valid_percent = 100;
@@ -542,19 +612,70 @@ module tb_imf;
     foreach (ms[a]) begin
       foreach (mus[b]) begin
         string label;
+        real offset, start_re, start_im, zero_re, zero_im, seen_re, seen_im, move, deviation, error;
+        int start_i, start_q, pexp, first_window, window, done, from;
+        longint sum_in, sum_out;
         label = $sformatf("M %0d MU %0d", ms[a], mus[b]);
         cw_freq = seeded_freq();
+        offset = $urandom_range(1) ? 0.25 : -0.25;
+        start_i = int'($floor(16384.0 * $cos(2.0 * Pi * cw_freq + offset) + 0.5));
+        start_q = int'($floor(16384.0 * $sin(2.0 * Pi * cw_freq + offset) + 0.5));
+        start_re = real'(start_i) / 16384.0;
+        start_im = real'(start_q) / 16384.0;
+
         // Stage off first, so that the corner starts from its Z register
         regs_reset();
         apply();
-        wait_bundles(2);
+        wait_loaded();
         regs[0] = ctrl_word(0, 0, IMF_MODE_FORCED, 0, 0, 8, 1);
         regs[4] = stage_word(ms[a], mus[b], 4, 'h30, 'h18);
+        regs[5] = {16'(start_q), 16'(start_i)};
         apply();
-        run_steps(30000);
-        wait_bundles(1);
-        if (stat[15][2:0] != 0) fail($sformatf("%s: stage 1 saturated, flags %02h", label, stat[15]));
-        check_zero(0, 0.2, label);
+        wait_loaded();
+
+        // Window by window, with the Pexp each window runs with
+        from = ms[a] == 2 ? 4 : 48;
+        first_window = int'(stat[0]);
+        done = 0;
+        pexp = 15;
+        zero_re = start_re;
+        zero_im = start_im;
+        sum_in = 0;
+        sum_out = 0;
+        while (1) begin
+          window = int'(stat[0]) - first_window;
+          predict_zero(zero_re, zero_im, ms[a], mus[b], pexp, 256 * (window + 1 - done));
+          done = window + 1;
+          pexp = stat[4] == 0 ? 0 : floor_log2(longint'(stat[4]));
+          if (stat[15][2:0] != 0)
+            fail($sformatf("%s: stage 1 saturated in window %0d, flags %02h", label, window, stat[15]));
+          if (window >= from && window < Windows) begin
+            sum_in += longint'(stat[4]);
+            sum_out += longint'(stat[5]);
+          end
+          if (window >= Windows - 1) break;
+          wait_bundles(1);
+        end
+
+        seen_re = real'($signed(stat[3][15:0])) / 16384.0;
+        seen_im = real'($signed(stat[3][31:16])) / 16384.0;
+        error = angle_error(zero_angle(stat[3]), cw_freq);
+        $display("tb_imf %s: z from %0.4f to %0.4f rad off the jammer, residual %0.3f of the input over windows %0d to %0d",
+                 label, offset, error, real'(sum_out) / real'(sum_in), from, Windows - 1);
+        if (mus[b] == 0) begin
+          if (2 * sum_out >= sum_in)
+            fail($sformatf("%s: residual power %0d not below half the input power %0d", label, sum_out, sum_in));
+          if (ms[a] == 9 && error > 0.1)
+            fail($sformatf("%s: zero %08h %0.4f rad off the jammer", label, stat[3], error));
+        end else begin
+          move = $sqrt((zero_re - start_re) ** 2 + (zero_im - start_im) ** 2);
+          deviation = $sqrt((seen_re - zero_re) ** 2 + (seen_im - zero_im) ** 2);
+          $display("tb_imf %s: z (%0.5f, %0.5f), predicted (%0.5f, %0.5f), predicted move %0.5f", label, seen_re,
+                   seen_im, zero_re, zero_im, move);
+          if (deviation > 0.5 * move + 4.0 / 16384.0)
+            fail($sformatf("%s: z (%0.5f, %0.5f) is %0.5f from the predicted (%0.5f, %0.5f) after a move of %0.5f",
+                           label, seen_re, seen_im, deviation, zero_re, zero_im, move));
+        end
       end
     end
     drain();
