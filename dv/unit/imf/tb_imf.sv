@@ -115,6 +115,8 @@ module tb_imf;
   real level = 1.0;
   real cw_amp = 0.0;
   real cw_freq = 0.0;
+  longint cw_change_sample = 64'h7FFF_FFFF_FFFF_FFFF;
+  real cw_amp_after = 0.0;
   real pulse_amp = 0.0;
   int pulse_period = 0;
   int pulse_width = 0;
@@ -131,6 +133,14 @@ module tb_imf;
   int bundles_seen;
   int bundles_dropped;
   bit era_bundle_current;
+  logic [IMF_EVENT_W-1:0] bundle_events;
+
+  // Inputs and outputs of the era, kept for checks after the run
+  bit record_samples;
+  byte recorded_in_i[$];
+  byte recorded_in_q[$];
+  byte recorded_out_i[$];
+  byte recorded_out_q[$];
 
   // Passthrough check against the plain delay, independent of the model
   bit check_passthrough;
@@ -161,13 +171,14 @@ module tb_imf;
   endfunction
 
   task automatic next_sample(output int in_i, output int in_q);
-    real re, im, phase;
+    real re, im, phase, amp;
     re = noise_sigma * gauss();
     im = noise_sigma * gauss();
-    if (cw_amp != 0.0) begin
+    amp = sample_number < cw_change_sample ? cw_amp : cw_amp_after;
+    if (amp != 0.0) begin
       phase = 2.0 * Pi * cw_freq * real'(sample_number);
-      re += cw_amp * $cos(phase);
-      im += cw_amp * $sin(phase);
+      re += amp * $cos(phase);
+      im += amp * $sin(phase);
     end
     if (pulse_period > 0 && (sample_number % pulse_period) < pulse_width) begin
       re += pulse_amp;
@@ -192,6 +203,10 @@ module tb_imf;
         fail($sformatf("imf_valid %b at era step %0d, expected %b", imf_valid, era_steps, expect_output));
       if (imf_valid === 1'b1) begin
         imf_tb_output(int'($signed(imf_i)), int'($signed(imf_q)));
+        if (record_samples) begin
+          recorded_out_i.push_back(byte'($signed(imf_i)));
+          recorded_out_q.push_back(byte'($signed(imf_q)));
+        end
         if (check_passthrough) begin
           int expected_word;
           expected_word = passthrough_q.size() ? passthrough_q.pop_front() : -1;
@@ -204,6 +219,10 @@ module tb_imf;
       expect_output = 1'b0;
       if (sp_cap_valid) begin
         imf_tb_input(int'($signed(sp_cap_i)), int'($signed(sp_cap_q)));
+        if (record_samples) begin
+          recorded_in_i.push_back(byte'($signed(sp_cap_i)));
+          recorded_in_q.push_back(byte'($signed(sp_cap_q)));
+        end
         if (check_passthrough) passthrough_q.push_back({24'd0, sp_cap_i, sp_cap_q});
         expect_output = era_steps >= IMF_LATENCY;
         era_steps++;
@@ -245,6 +264,7 @@ module tb_imf;
       end else begin
         for (int k = 0; k < IMF_STAT_WORDS; k++) stat[k] = imf_stat[k*32+:32];
         events_seen |= imf_stat[IMF_STAT_EVENT_LSB+:IMF_EVENT_W];
+        bundle_events = imf_stat[IMF_STAT_EVENT_LSB+:IMF_EVENT_W];
         for (int k = 0; k < IMF_STAT_WORDS; k++) imf_tb_stat_word(k, int'(stat[k]));
         imf_tb_bundle(int'(imf_stat[IMF_STAT_EVENT_LSB+:IMF_EVENT_W]));
         bundles_seen++;
@@ -895,6 +915,392 @@ module tb_imf;
     drain();
   endtask
 
+  // Blanked samples through an engaged stage at a high gain. One LSB of e is 1/16 of an
+  // input LSB, which the requantizer rounds away below g = 57, so the blanked outputs are
+  // compared where a wrong e on a blanked sample would still show. The TB works out the
+  // blank flags itself: the blanker settings stay the same from the first load on and T
+  // is the reset THR throughout, so only the first load step is needed.
+  task automatic test_blank_engaged_gain();
+    localparam int Thr = int'(IMF_RESET_BLANK_THR[IMF_THR_W-1:0]);
+    int width, need, pre, post, first_load, load_63, load_both, first_window_both;
+    int steps, outputs, not_zero, blanked_seen, window_length;
+    int phase_counts[3];
+    longint blanked_total, last_window_step;
+    bit above[$];
+    bit det[$];
+    bit blanked;
+
+    noise_sigma = 1.0;
+    cw_amp = 3.0;
+    cw_freq = seeded_freq();
+    pulse_amp = 7.0;
+    pulse_period = 150 + $urandom_range(100);
+    pulse_width = 3 + $urandom_range(5);
+    valid_percent = 90;
+    width = 4 + $urandom_range(4);
+    need = 2 + $urandom_range(1);
+    pre = need - 1 + $urandom_range(3);
+    post = 2 + $urandom_range(12);
+    window_length = 256;
+    record_samples = 1'b1;
+    resume_samples();
+    run_steps(200);
+
+    // Stage 1 forced at GAIN 60: acquire with M = 3, then M = 6
+    regs_reset();
+    regs[0] = ctrl_word(1, 0, IMF_MODE_FORCED, IMF_MODE_OFF, 0, 8, 1);
+    regs[1] = blank_word(width, need, pre, post);
+    regs[2] = IMF_RESET_BLANK_THR;
+    regs[4] = stage_word(3, 4, 4, 'h30, 'h18);
+    regs[8] = (IMF_RESET_GAIN & 32'hFFFF_FFC0) | 32'd60;
+    apply();
+    wait_loaded();
+    first_load = int'(stat[2]) + IMF_LATENCY;
+    run_steps(20000);
+    regs[4] = stage_word(6, 6, 4, 'h30, 'h18);
+    apply();
+    run_steps(10000);
+
+    // GAIN 63, then stage 2 forced behind stage 1 as well
+    regs[8] = (IMF_RESET_GAIN & 32'hFFFF_FFC0) | 32'd63;
+    apply();
+    wait_loaded();
+    load_63 = int'(stat[2]) + IMF_LATENCY;
+    run_steps(10000);
+    regs[0] = ctrl_word(1, 0, IMF_MODE_FORCED, IMF_MODE_FORCED, 0, 8, 0);
+    regs[6] = stage_word(3, 4, 4, 'h30, 'h18);
+    apply();
+    wait_loaded();
+    load_both = int'(stat[2]) + IMF_LATENCY;
+    first_window_both = int'(stat[0]);
+    run_steps(10000);
+    drain();
+    record_samples = 1'b0;
+
+    // Blank flags from the inputs
+    steps = recorded_in_i.size();
+    outputs = recorded_out_i.size();
+    if (longint'(steps) != era_steps) fail($sformatf("%0d inputs recorded in %0d steps", steps, era_steps));
+    for (int n = 0; n < steps; n++) begin
+      int a, b, m, count;
+      a = recorded_in_i[n] < 0 ? -recorded_in_i[n] : recorded_in_i[n];
+      b = recorded_in_q[n] < 0 ? -recorded_in_q[n] : recorded_in_q[n];
+      m = a > b ? 2 * a + b : 2 * b + a;
+      above.push_back(16 * m > Thr);
+      count = 0;
+      for (int k = 0; k < width && k <= n; k++) count += above[n-k];
+      det.push_back(n >= first_load && count >= need);
+    end
+
+    // Blanked outputs are (0, 0); count those that passed an engaged stage
+    not_zero = 0;
+    blanked_seen = 0;
+    phase_counts = '{0, 0, 0};
+    for (int j = 0; j < outputs; j++) begin
+      blanked = 1'b0;
+      for (int t = j - post; t <= j + pre; t++) if (t >= 0 && t < steps && det[t]) blanked = 1'b1;
+      if (!blanked) continue;
+      blanked_seen++;
+      if (j + IMF_DELAY >= first_load) begin
+        if (j + IMF_DELAY + 2 < load_63) phase_counts[0]++;
+        else if (j + IMF_DELAY + 1 < load_both) phase_counts[1]++;
+        else phase_counts[2]++;
+      end
+      if (recorded_out_i[j] != 0 || recorded_out_q[j] != 0) begin
+        not_zero++;
+        if (not_zero <= 10)
+          fail($sformatf("blanked output %0d is (%0d, %0d), expected (0, 0)", j, recorded_out_i[j],
+                         recorded_out_q[j]));
+      end
+    end
+    if (not_zero > 10) fail($sformatf("%0d blanked outputs in all are not (0, 0)", not_zero));
+
+    // The TB's blank flags against the DUT's total, counted up to the last window end
+    last_window_step = longint'(load_both) + longint'(int'(stat[0]) - first_window_both + 1) *
+        window_length - 1;
+    blanked_total = 0;
+    for (int j = 0; j + IMF_DELAY <= last_window_step && j < steps; j++) begin
+      blanked = 1'b0;
+      for (int t = j - post; t <= j + pre; t++) if (t >= 0 && t < steps && det[t]) blanked = 1'b1;
+      blanked_total += blanked;
+    end
+    $display("tb_imf W %0d N %0d PRE %0d POST %0d: %0d of %0d outputs blanked", width, need, pre, post,
+             blanked_seen, outputs);
+    $display("tb_imf blanked through an engaged stage: %0d at GAIN 60, %0d at 63, %0d at 63 with both stages",
+             phase_counts[0], phase_counts[1], phase_counts[2]);
+    if (blanked_total != longint'(stat[13]))
+      fail($sformatf("%0d samples blanked up to step %0d by the TB's count, BLANKED_TOTAL %0d", blanked_total,
+                     last_window_step, stat[13]));
+    foreach (phase_counts[k])
+      if (phase_counts[k] < 100)
+        fail($sformatf("only %0d blanked outputs through an engaged stage in phase %0d", phase_counts[k], k));
+    pulse_period = 0;
+  endtask
+
+  // An auto stage and the gain followed bundle by bundle. From the previous bundle and
+  // this bundle's P_in and P_out the TB predicts the engaged state, the hold count and g.
+  // P is S >> WIN, so a power test whose margin is within that truncation is left open,
+  // and the hold count is unknown until the next release.
+  int follow_stage;
+  logic [31:0] follow_cfg;
+  bit follow_gain_auto;
+  int follow_low;
+  int follow_high;
+  int follow_window;
+  bit follow_engaged;
+  int follow_hold;
+  int follow_g;
+  int follow_engages;
+  int follow_releases;
+  int follow_release_window;
+  int follow_engage_jump;
+  int follow_release_jump;
+
+  function automatic int lg(input longint value);
+    int e;
+    if (value <= 0) return 0;
+    e = floor_log2(value);
+    return 8 * e + int'(((value << 3) >> e) - 8);
+  endfunction
+
+  task automatic follow_start(input int stage, input logic [31:0] stage_cfg, input bit gain_auto,
+                              input logic [31:0] gain_word);
+    follow_stage = stage;
+    follow_cfg = stage_cfg;
+    follow_gain_auto = gain_auto;
+    follow_low = int'(gain_word[15:8]);
+    follow_high = int'(gain_word[23:16]);
+    follow_window = 0;
+    follow_engaged = 1'b0;
+    follow_hold = 0;
+    follow_g = gain_auto ? int'(gain_word[5:0]) : -1;
+    follow_engages = 0;
+    follow_releases = 0;
+    follow_release_window = 0;
+  endtask
+
+  task automatic follow_bundle();
+    int window, g, a16, h, jump, hold, expected;
+    longint p_in, p_out, r_on, r_off, margin;
+    bit engaged, engage_event, release_event;
+    window = int'(stat[0]);
+    if (follow_window != 0 && window != follow_window + 1)
+      fail($sformatf("window %0d follows window %0d", window, follow_window));
+    if (stat[1][15:8] != 0) fail($sformatf("window %0d: %0d windows skipped", window, stat[1][15:8]));
+    engaged = stat[9][follow_stage];
+    g = int'(stat[9][13:8]);
+    a16 = int'(stat[9][31:16]);
+    p_in = longint'(stat[follow_stage ? 7 : 4]);
+    p_out = longint'(stat[follow_stage ? 8 : 5]);
+    r_on = longint'(follow_cfg[23:16]);
+    r_off = longint'(follow_cfg[31:24]);
+    h = int'(follow_cfg[11:8]);
+    jump = (lg(p_in) - lg(p_out)) >>> 1;
+    engage_event = bundle_events[follow_stage ? IMF_EVENT_ENGAGE2 : IMF_EVENT_ENGAGE1];
+    release_event = bundle_events[follow_stage ? IMF_EVENT_RELEASE2 : IMF_EVENT_RELEASE1];
+
+    // Events with the change of state they report
+    if (engage_event != (!follow_engaged && engaged))
+      fail($sformatf("window %0d: engage event %0d, engaged %0d after %0d", window, engage_event, engaged,
+                     follow_engaged));
+    if (release_event != (follow_engaged && !engaged))
+      fail($sformatf("window %0d: release event %0d, engaged %0d after %0d", window, release_event, engaged,
+                     follow_engaged));
+
+    // Engaged state and hold count from the powers
+    if (!follow_engaged) begin
+      margin = 16 * p_in - r_on * p_out;
+      if (margin >= r_on && !engaged)
+        fail($sformatf("window %0d: P_in %0d over P_out %0d passes R_ON %02h, not engaged", window, p_in,
+                       p_out, r_on));
+      if (margin <= -16 && engaged)
+        fail($sformatf("window %0d: P_in %0d over P_out %0d fails R_ON %02h, engaged", window, p_in, p_out,
+                       r_on));
+      hold = 0;
+    end else begin
+      margin = 16 * p_in - r_off * p_out;
+      if (follow_hold < 0) hold = -1;
+      else if (margin <= -16) hold = follow_hold + 1;
+      else if (margin >= r_off) hold = 0;
+      else hold = -1;
+      if (hold >= h && engaged)
+        fail($sformatf("window %0d: hold count %0d reached H %0d, still engaged", window, hold, h));
+      if (hold >= 0 && hold < h && !engaged)
+        fail($sformatf("window %0d: released at hold count %0d, H %0d", window, hold, h));
+      if (!engaged) hold = 0;
+    end
+
+    // Gain: a jump at a change of state, else the band
+    if (follow_gain_auto && follow_g >= 0) begin
+      if (engage_event) expected = follow_g + jump;
+      else if (release_event) expected = follow_g - jump;
+      else expected = follow_g + (a16 < follow_low) - (a16 > follow_high);
+      if (expected < 0) expected = 0;
+      if (expected > 63) expected = 63;
+      if (g != expected)
+        fail($sformatf("window %0d: g %0d after %0d, expected %0d (A16 %0d, engage %0d, release %0d, J %0d)",
+                       window, g, follow_g, expected, a16, engage_event, release_event, jump));
+    end
+    if (engage_event || release_event) begin
+      string change, gain_text;
+      change = "released";
+      if (engage_event) change = "engaged";
+      gain_text = "";
+      if (follow_gain_auto) gain_text = $sformatf(", g %0d to %0d", follow_g, g);
+      $display("tb_imf window %0d: stage %0d %s, P_in %0d, P_out %0d, J %0d%s", window, follow_stage + 1, change,
+               p_in, p_out, jump, gain_text);
+    end
+    if (engage_event) begin
+      follow_engages++;
+      follow_engage_jump = jump;
+    end
+    if (release_event) begin
+      follow_releases++;
+      follow_release_window = window;
+      follow_release_jump = jump;
+    end
+    follow_g = follow_gain_auto ? g : -1;
+    follow_engaged = engaged;
+    follow_hold = hold;
+    follow_window = window;
+  endtask
+
+  task automatic follow_steps(input longint count);
+    longint target;
+    target = steps_total + count;
+    while (steps_total < target) begin
+      wait_bundles(1);
+      follow_bundle();
+    end
+  endtask
+
+  task automatic follow_until_loaded();
+    do begin
+      wait_bundles(1);
+      follow_bundle();
+    end while (stat[1][IMF_SEQ_W-1:0] != seq || !stat[1][4]);
+  endtask
+
+  // Changes the CW amplitude from the first sample that the stage takes at the start of a
+  // window. Windows run from the load step load, and window 0 after it has the count
+  // first_window. Returns the count of the first window with the new amplitude.
+  function automatic int change_cw_at_window(input int stage, input longint load, input int first_window,
+                                             input real amp_after);
+    longint window, sample;
+    window = (sample_number + 8 + IMF_DELAY + stage - load + 255) / 256;
+    sample = load + 256 * window - IMF_DELAY - stage;
+    cw_amp_after = amp_after;
+    cw_change_sample = sample;
+    return first_window + int'(window);
+  endfunction
+
+  // A set with stage s in auto mode at WIN = 8: acquire with M = 3, track with M = 6
+  task automatic auto_stage_acquire(input int stage, input int h, input int r_on, input int r_off,
+                                    input bit gain_auto);
+    regs_reset();
+    regs[0] = ctrl_word(0, 0, stage ? IMF_MODE_OFF : IMF_MODE_AUTO, stage ? IMF_MODE_AUTO : IMF_MODE_OFF,
+                        gain_auto, 8, 1);
+    regs[4 + 2 * stage] = stage_word(3, 4, h, r_on, r_off);
+    events_seen = '0;
+    apply();
+    wait_loaded();
+    follow_start(stage, regs[4 + 2 * stage], gain_auto, regs[8]);
+    follow_bundle();
+    follow_steps(20000);
+    regs[4 + 2 * stage] = stage_word(6, 6, h, r_on, r_off);
+    apply();
+    follow_until_loaded();
+  endtask
+
+  // An auto stage engaged on a CW releases once the CW stops, at the window end where its
+  // hold count reaches H. The CW stops at a window start of the stage, so that window is
+  // the first of the H windows without the CW.
+  task automatic test_release_auto();
+    int h, load, first_window, quiet_window;
+    noise_sigma = 1.0;
+    cw_freq = seeded_freq();
+    valid_percent = 90;
+    resume_samples();
+    run_steps(200);
+    for (int stage = 0; stage < 2; stage++) begin
+      string label;
+      h = 2 + $urandom_range(4);
+      label = $sformatf("stage %0d H %0d", stage + 1, h);
+      cw_amp = 4.0;
+      cw_change_sample = 64'h7FFF_FFFF_FFFF_FFFF;
+      auto_stage_acquire(stage, h, 'h30, 'h18, 1'b0);
+      load = int'(stat[2]) + IMF_LATENCY;
+      first_window = int'(stat[0]);
+      follow_steps(10000);
+      check_notch(IMF_MODE_AUTO, stage, label);
+      if (follow_engages != 1 || follow_releases != 0)
+        fail($sformatf("%s: %0d engages and %0d releases on the CW, expected 1 and 0", label, follow_engages,
+                       follow_releases));
+
+      // CW off, then H windows to the release and three more
+      quiet_window = change_cw_at_window(stage, load, first_window, 0.0);
+      while (follow_window < quiet_window + h + 2) begin
+        wait_bundles(1);
+        follow_bundle();
+      end
+      $display("tb_imf %s: CW off from window %0d, released in window %0d", label, quiet_window,
+               follow_release_window);
+      if (follow_releases != 1 || follow_release_window != quiet_window + h - 1)
+        fail($sformatf("%s: %0d releases, the last in window %0d, expected one in window %0d", label,
+                       follow_releases, follow_release_window, quiet_window + h - 1));
+      if (follow_engages != 1) fail($sformatf("%s: engaged again without a CW", label));
+      if (stat[9][stage] != 1'b0) fail($sformatf("%s: engaged at the end", label));
+    end
+    cw_change_sample = 64'h7FFF_FFFF_FFFF_FFFF;
+    drain();
+  endtask
+
+  // GAIN_AUTO with an auto stage on a CW 21.7 dB over the noise (6 LSB against 0.35 LSB
+  // per part). g jumps up by J at the engage, follows the band while the stage tracks,
+  // and jumps down by the release window's J once the CW falls to 1 LSB. That leaves a
+  // power ratio of about 4, below R_OFF = 7.0, so J at the release is not 0.
+  task automatic test_gain_jump();
+    int load, first_window, weak_window;
+    noise_sigma = 0.35;
+    cw_freq = seeded_freq();
+    valid_percent = 90;
+    resume_samples();
+    run_steps(200);
+    for (int stage = 0; stage < 2; stage++) begin
+      string label;
+      label = $sformatf("stage %0d", stage + 1);
+      cw_amp = 6.0;
+      cw_change_sample = 64'h7FFF_FFFF_FFFF_FFFF;
+
+      // Fixed gain in between, so that the next set starts at GAIN
+      regs_reset();
+      apply();
+      wait_loaded();
+      auto_stage_acquire(stage, 3, 'h90, 'h70, 1'b1);
+      load = int'(stat[2]) + IMF_LATENCY;
+      first_window = int'(stat[0]);
+      follow_steps(10000);
+      if (follow_engages != 1 || follow_releases != 0 || stat[9][stage] != 1'b1)
+        fail($sformatf("%s: %0d engages and %0d releases on the strong CW, expected 1 and 0", label,
+                       follow_engages, follow_releases));
+
+      weak_window = change_cw_at_window(stage, load, first_window, 1.0);
+      while (follow_releases == 0 && follow_window < weak_window + 40) begin
+        wait_bundles(1);
+        follow_bundle();
+      end
+      wait_bundles(1);
+      follow_bundle();
+      $display("tb_imf %s: J %0d at the engage, J %0d at the release in window %0d (CW weak from window %0d)",
+               label, follow_engage_jump, follow_release_jump, follow_release_window, weak_window);
+      if (follow_releases != 1) fail($sformatf("%s: %0d releases on the weak CW", label, follow_releases));
+      else if (follow_release_jump < 2)
+        fail($sformatf("%s: J %0d at the release is too small to show the jump", label, follow_release_jump));
+    end
+    cw_change_sample = 64'h7FFF_FFFF_FFFF_FFFF;
+    drain();
+  endtask
+
   // ---------------------------------------------------------------------
   // Main
 
@@ -933,6 +1339,9 @@ module tb_imf;
       "imf_clock_stop": test_clock_stop();
       "imf_skip": test_skip();
       "imf_random": test_random();
+      "imf_blank_engaged_gain": test_blank_engaged_gain();
+      "imf_release_auto": test_release_auto();
+      "imf_gain_jump": test_gain_jump();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
