@@ -24,7 +24,10 @@ all: lint test elab
 $(BUILD):
 	mkdir -p $(BUILD)
 
-# Lint: Verilator -Wall and slang on every shipped build
+# Lint: Verilator -Wall and slang on every shipped build, first the RTL alone, then
+# with the checkers that the top-level testbench binds into it
+CHECKERS := $(shell grep '^dv/checkers/' dv/tb/tb_top.f)
+
 lint: | $(BUILD)
 	@for b in $(BUILDS); do \
 	  case $$b in default) p="";; no_glonass) p="-GHAS_GLONASS=0";; no_fine) p="-GHAS_FINE_FREQ=0";; esac; \
@@ -32,6 +35,11 @@ lint: | $(BUILD)
 	  $(VERILATOR) --lint-only -Wall --top-module kap_bbp $$p rtl/lint/waivers.vlt -f rtl/kap_bbp.f || exit 1; \
 	  echo "lint $$b: slang"; \
 	  $(SLANG) --quiet --top kap_bbp $$p -f rtl/kap_bbp.f || exit 1; \
+	  echo "lint $$b with checkers: verilator"; \
+	  $(VERILATOR) --lint-only -Wall --top-module kap_bbp $$p rtl/lint/waivers.vlt \
+	    dv/checkers/lint_waivers.vlt -f rtl/kap_bbp.f $(CHECKERS) || exit 1; \
+	  echo "lint $$b with checkers: slang"; \
+	  $(SLANG) --quiet --top kap_bbp $$p -f rtl/kap_bbp.f $(CHECKERS) || exit 1; \
 	done
 
 # Tests: model self-test and unit testbenches, then the top-level regression on the
@@ -56,10 +64,14 @@ test-verilator: | $(BUILD)
 	$(PYTHON) dv/run_tests.py --verilator "$(VERILATOR)" --build $(BUILD) --jobs $(JOBS) dv/tests/cases/verilator_ci.list
 
 # Coverage: unit and top-level runs under Verilator, merged and checked per unit against
-# 90% of lines and of branches, and every cover point hit. Too long for CI.
+# 90% of lines and of branches, and every cover point hit. Too long for CI. The runs
+# start longest first, from the duration= times in the lists. The time limits were set
+# with wide margins for the simulator, which runs three to sixteen times faster than
+# Verilator with coverage, so they are doubled here, and a run with a duration gets at
+# least twice that.
 COVERAGE_DIR  ?= $(BUILD)/coverage
 COVERAGE_OPTS ?= --coverage-line --coverage-user
-COVERAGE_TIMEOUT_SCALE ?= 1
+COVERAGE_TIMEOUT_SCALE ?= 2
 
 coverage: | $(BUILD)
 	rm -rf $(COVERAGE_DIR)/runs
@@ -86,12 +98,13 @@ synth-builds: | $(BUILD)
 	$(call synth_build,no_glonass,HAS_GLONASS=0)
 	$(call synth_build,no_fine,HAS_FINE_FREQ=0)
 
-# Place and route of the synthesized block on ASAP7, through detailed route and the
+# Place and route of each synthesized unit on ASAP7, through detailed route and the
 # final reports
 pnr: | $(BUILD)
 	$(pnr_recipe)
 
-# Equivalence of each synthesized unit, and of the full block, to the RTL
+# Equivalence of each synthesized unit, of the full block and of each routed unit to
+# the RTL
 eqcheck: | $(BUILD)
 	$(eqcheck_recipe)
 
@@ -102,7 +115,7 @@ gate-sim: | $(BUILD)
 
 # Mutants: deliberate one-line faults on copies, each run against its test, and
 # one fault per bound checker that must make that checker fire
-MUTANT_UNITS   ?= common sp cgen corr loop host fft acq
+MUTANT_UNITS   ?= common sp cgen corr loop host fft acq imf
 MUTANT_TIMEOUT ?= 900
 
 mutants: | $(BUILD)

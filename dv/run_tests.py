@@ -23,6 +23,11 @@ BUILD_PARAMS = {
 # Largest generated C++ function of a Verilator model, in statements
 SPLIT_STATEMENTS = 1000
 
+# Run time assumed for a run without a duration= hint, as a share of its time limit,
+# and the time of one Verilator build, both only for the order of the runs and the plan
+UNHINTED_SHARE = 1 / 3
+BUILD_SECONDS = 270
+
 
 def seed_number(name):
     """Seeds have readable names; the number is derived from the name."""
@@ -31,11 +36,14 @@ def seed_number(name):
     return int(hashlib.sha256(name.encode()).hexdigest()[:7], 16) + 1
 
 
-def parse_list(path, marks=None):
-    """Runs of a list. "include FILE" reads another list (relative to this one), and
-    "known NAME BUILD SEED REASON" marks a run of an included list as a known failure."""
+def parse_list(path, marks=None, swaps=None):
+    """Runs of a list. "include FILE" reads another list (relative to this one),
+    "known NAME BUILD SEED REASON" marks a run of an included list as a known failure,
+    and "instead NAME BUILD SEED VARIANT REASON" drops a run of an included list in
+    favour of the listed run or runs named VARIANT."""
     runs = []
     marks = {} if marks is None else marks
+    swaps = {} if swaps is None else swaps
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             line = line.split("#", 1)[0].strip()
@@ -43,7 +51,13 @@ def parse_list(path, marks=None):
                 continue
             words = shlex.split(line)
             if words[0] == "include" and len(words) == 2:
-                runs += parse_list(os.path.join(os.path.dirname(path), words[1]), marks)
+                runs += parse_list(os.path.join(os.path.dirname(path), words[1]), marks, swaps)
+                continue
+            if words[0] == "instead":
+                if len(words) < 6:
+                    sys.exit(f"{path}:{number}: expected instead, name, build, seed, variant, reason")
+                swaps[tuple(words[1:4])] = {"where": f"{path}:{number}", "variant": words[4],
+                                            "used": False}
                 continue
             if words[0] == "known":
                 if len(words) < 5:
@@ -61,6 +75,7 @@ def parse_list(path, marks=None):
                 "known": False,
                 "random": False,
                 "timeout": 900,
+                "duration": None,
                 "args": [],
                 "params": [],
             }
@@ -73,6 +88,8 @@ def parse_list(path, marks=None):
                     run["random"] = word.split("=", 1)[1]
                 elif word.startswith("timeout="):
                     run["timeout"] = int(word.split("=", 1)[1])
+                elif word.startswith("duration="):
+                    run["duration"] = int(word.split("=", 1)[1])
                 elif word.startswith("-G"):
                     run["params"].append(word)
                 else:
@@ -90,6 +107,29 @@ def check_marks(marks):
     for mark in marks.values():
         if not mark["used"]:
             sys.exit(f"{mark['where']}: known run is not in the list")
+
+
+def apply_swaps(runs, swaps):
+    """Drop every run named by an instead line. Its variant must be listed, so that a
+    renamed or deleted variant cannot drop a run silently."""
+    names = {run["name"] for run in runs}
+    for key, swap in swaps.items():
+        if swap["variant"] not in names:
+            sys.exit(f"{swap['where']}: variant {swap['variant']} is not in the list")
+        if not any((run["name"], run["build"], run["seed"]) == key for run in runs):
+            sys.exit(f"{swap['where']}: replaced run is not in the list")
+    return [run for run in runs if (run["name"], run["build"], run["seed"]) not in swaps]
+
+
+def expected_seconds(run):
+    """Measured duration of a run under Verilator with coverage, or a share of its limit."""
+    if run["duration"] is not None:
+        return run["duration"]
+    return run["timeout"] * UNHINTED_SHARE
+
+
+def longest_first(runs):
+    return sorted(runs, key=lambda run: -expected_seconds(run))
 
 
 def judge(code, log):
@@ -190,11 +230,57 @@ def report(outcome, results):
     results.append((state, label, run))
 
 
+def build_priorities(runs):
+    """Each model's build ranks by its longest run plus the build itself, and each run by
+    its own expected time, so the longest chains of build and run start first."""
+    longest = {}
+    for run in runs:
+        key = build_key(run)
+        longest[key] = max(longest.get(key, 0), expected_seconds(run))
+    return {key: BUILD_SECONDS + seconds for key, seconds in longest.items()}
+
+
+def plan(runs, jobs, verilator):
+    """Expected finish time of the list on jobs workers, with the order the runner uses."""
+    workers = [0.0] * jobs
+    built_at = {}
+    if verilator:
+        items = [(-rank, "build", key) for key, rank in build_priorities(runs).items()]
+    else:
+        items = []
+    items += [(-expected_seconds(run), "run", run) for run in runs]
+    pending = sorted(items, key=lambda item: item[0])
+    print(f"{'start':>7} {'end':>7}  item")
+    while pending:
+        # The next item the runner would take: the highest ranked that is ready
+        free = min(range(jobs), key=lambda w: workers[w])
+        now = workers[free]
+        ready = [item for item in pending if item[1] == "build" or not verilator
+                 or built_at.get(build_key(item[2]), float("inf")) <= now]
+        if not ready:
+            now = min(built_at[build_key(item[2])] for item in pending if item[1] == "run")
+            workers[free] = now
+            continue
+        item = ready[0]
+        pending.remove(item)
+        seconds = BUILD_SECONDS if item[1] == "build" else expected_seconds(item[2])
+        workers[free] = now + seconds
+        if item[1] == "build":
+            built_at[item[2]] = now + seconds
+            name = f"build {item[2][1]} {item[2][2]} {os.path.basename(item[2][0])} {item[2][3]}"
+        else:
+            run = item[2]
+            hint = "" if run["duration"] is not None else " (no duration hint)"
+            name = f"{run['name']}.{run['build']}.{run['seed']}{hint}"
+        print(f"{now / 60:6.1f}m {(now + seconds) / 60:6.1f}m  {name}")
+    print(f"expected total on {jobs} workers: {max(workers) / 60:.0f} minutes")
+
+
 def run_verilator_lists(runs, options, results):
-    """Build each model, the one with most runs first, and run its runs on a shared set
-    of workers. A built model's runs go ahead of the models still to build."""
-    keys = sorted({build_key(r) for r in runs},
-                  key=lambda k: (-sum(build_key(r) == k for r in runs), k[0].startswith("dv/tb/")))
+    """Build each model and run its runs on a shared set of workers. The longest chain
+    of build and run goes first, so the slowest runs do not start last."""
+    ranks = build_priorities(runs)
+    keys = sorted(ranks, key=lambda k: -ranks[k])
     if not options.build_jobs:
         options.build_jobs = max(2, options.jobs // len(keys))
     work = queue.PriorityQueue()
@@ -203,7 +289,7 @@ def run_verilator_lists(runs, options, results):
     left = [len(keys) + len(runs)]
     order = itertools.count()
     for key in keys:
-        work.put((1, next(order), "build", key))
+        work.put((-ranks[key], next(order), "build", key))
 
     def worker():
         while True:
@@ -216,8 +302,8 @@ def run_verilator_lists(runs, options, results):
                                                    "params": item[3].split()}, options)
                 except OSError as error:
                     built[item] = (None, f"verilator build failed: {error}")
-                for run in sorted((r for r in runs if build_key(r) == item), key=lambda r: r["timeout"]):
-                    work.put((0, next(order), "run", run))
+                for run in longest_first(r for r in runs if build_key(r) == item):
+                    work.put((-expected_seconds(run), next(order), "run", run))
             else:
                 outcome = run_verilator(item, options, built)
                 with lock:
@@ -226,7 +312,7 @@ def run_verilator_lists(runs, options, results):
                 left[0] -= 1
                 if left[0] == 0:
                     for _ in range(options.jobs):
-                        work.put((2, next(order), "stop", None))
+                        work.put((float("inf"), next(order), "stop", None))
 
     threads = [threading.Thread(target=worker) for _ in range(options.jobs)]
     for thread in threads:
@@ -250,26 +336,36 @@ def main():
     parser.add_argument("--timeout-scale", type=float, default=1.0,
                         help="factor on every run's time limit")
     parser.add_argument("--only", help="regular expression on run names")
+    parser.add_argument("--plan", action="store_true",
+                        help="print the order of the runs and the expected total, run nothing")
     options = parser.parse_args()
 
     runs = []
     marks = {}
+    swaps = {}
     for path in options.lists:
-        runs += parse_list(path, marks)
+        runs += parse_list(path, marks, swaps)
     check_marks(marks)
+    runs = apply_swaps(runs, swaps)
     for run in runs:
         run["timeout"] = int(run["timeout"] * options.timeout_scale)
+        # A Verilator run gets at least twice the time it was measured to take
+        if options.verilator and run["duration"] is not None:
+            run["timeout"] = max(run["timeout"], 2 * run["duration"])
     if options.only:
         runs = [r for r in runs if re.search(options.only, r["name"])]
     if not runs:
         sys.exit("no runs listed")
+    if options.plan:
+        plan(runs, options.jobs, bool(options.verilator))
+        return 0
 
     results = []
     if options.verilator:
         run_verilator_lists(runs, options, results)
     else:
         with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-            jobs = [pool.submit(run_sim, r, options) for r in runs]
+            jobs = [pool.submit(run_sim, r, options) for r in longest_first(runs)]
             for job in concurrent.futures.as_completed(jobs):
                 report(job.result(), results)
 

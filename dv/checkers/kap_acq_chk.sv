@@ -221,7 +221,6 @@ module kap_acq_ctrl_chk (
 
   int unsigned abort_age;
   logic abort_pending;
-  int unsigned in_frame_left;
 
   // Cycles since an abort of a running request
   always_ff @(posedge clk_core or negedge rst_core_n) begin

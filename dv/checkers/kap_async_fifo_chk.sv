@@ -5,7 +5,6 @@ module kap_async_fifo_chk #(
     parameter ADDR_W = 3
 ) (
     input logic             wr_clk,
-    input logic             wr_rst_n,
     input logic             wr_en,
     input logic [WIDTH-1:0] wr_data,
     input logic             wr_full,

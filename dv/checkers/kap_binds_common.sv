@@ -23,7 +23,6 @@ bind kap_async_fifo kap_async_fifo_chk #(
     .ADDR_W(ADDR_W)
 ) u_kap_async_fifo_chk (
     .wr_clk(wr_clk),
-    .wr_rst_n(wr_rst_n),
     .wr_en(wr_en),
     .wr_data(wr_data),
     .wr_full(wr_full),

@@ -147,7 +147,7 @@ module kap_corr_chk #(
 
   a_slot_channel :
   assert property (@(posedge clk_core) disable iff (!check_n)
-      valid_s0 |-> ch_s0 < CHANNELS && ch_s0 == issued)
+      valid_s0 |-> int'(ch_s0) < CHANNELS && int'(ch_s0) == issued)
   else $error("kap_corr: slot %0d issues channel %0d", issued, ch_s0);
 
   // Hazards
@@ -315,7 +315,7 @@ module kap_corr_next_chk #(
       valid_s4 && active_s4 |->
       (close_s4 == (epoch_lane(
       word_s4
-  ) >= 0)) && (!close_s4 || close_lane_s4 == epoch_lane(
+  ) >= 0)) && (!close_s4 || int'(close_lane_s4) == epoch_lane(
       word_s4
   )))
   else
@@ -357,9 +357,9 @@ module kap_corr_next_chk #(
         boundary_known[ch] <= 1'b0;
       end
     end else if (valid_s4) begin
-      automatic longint unsigned block = {count_s4, 3'b000};
-      automatic longint unsigned start_sample = block + event_lane_s4;
-      automatic longint unsigned epoch_sample = dump_meta_s4[DP_EPOCH_COUNT_LSB+:KAP_COUNT_W];
+      automatic longint unsigned block = 64'({count_s4, 3'b000});
+      automatic longint unsigned start_sample = block + 64'(event_lane_s4);
+      automatic longint unsigned epoch_sample = 64'(dump_meta_s4[DP_EPOCH_COUNT_LSB+:KAP_COUNT_W]);
       automatic
       longint unsigned
       closed = (close_start_s4 ? 0 : open_samples[ch_s4]) + $countones(

@@ -124,8 +124,8 @@ module kap_cover_chk #(
       second_in_epoch <= 1'b0;
     end else begin
       second_in_epoch <= 1'b0;
-      if (corr_close_valid && corr_close_ch < CHANNELS) taken_this_epoch[corr_close_ch] <= 1'b0;
-      if (commit_taken && commit_changes && commit_ch < CHANNELS) begin
+      if (corr_close_valid && int'(corr_close_ch) < CHANNELS) taken_this_epoch[corr_close_ch] <= 1'b0;
+      if (commit_taken && commit_changes && int'(commit_ch) < CHANNELS) begin
         taken_this_epoch[commit_ch] <= 1'b1;
         second_in_epoch <= taken_this_epoch[commit_ch];
       end
@@ -202,7 +202,7 @@ module kap_cover_chk #(
   wire new_change = sched_kind == KAP_KIND_RECONF || sched_kind == KAP_KIND_RETUNE;
   wire new_start = sched_kind == KAP_KIND_START || sched_kind == KAP_KIND_START_HO;
   wire new_stop = sched_kind == KAP_KIND_STOP;
-  wire deciding = sched_decide && sched_ch < CHANNELS;
+  wire deciding = sched_decide && int'(sched_ch) < CHANNELS;
 
   // Commits against epochs
   cov_reconfig_at_epoch :

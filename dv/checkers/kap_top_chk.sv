@@ -90,7 +90,7 @@ module kap_top_chk #(
       last_stop <= '0;
       any_seen <= 1'b0;
       last_any_epoch <= '0;
-    end else if (record_done && channel < CHANNELS) begin
+    end else if (record_done && int'(channel) < CHANNELS) begin
       seen[channel] <= 1'b1;
       last_stop[channel] <= stop;
       last_epoch[channel] <= epoch_sample;
@@ -110,7 +110,7 @@ module kap_top_chk #(
   logic contiguous;
   logic counter_ok;
 
-  assign known = channel < CHANNELS && seen[channel];
+  assign known = int'(channel) < CHANNELS && seen[channel];
   assign same_run = known && run == last_run[channel] && !first;
   assign delta = known ? epoch_sample - last_epoch[channel] : '0;
   assign span_gold = 64'(GOLD_LEN) << 32;
@@ -144,7 +144,7 @@ module kap_top_chk #(
 
   a_record_type :
   assert property (@(posedge clk_core) disable iff (!check_n)
-      record_done |-> beat0[63:56] == 8'h01 && channel < CHANNELS)
+      record_done |-> beat0[63:56] == 8'h01 && int'(channel) < CHANNELS)
   else $error("record type 0x%02x channel %0d", beat0[63:56], channel);
 
   // One record per epoch: a channel's epochs advance, and the epoch counter steps by one

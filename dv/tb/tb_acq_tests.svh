@@ -159,6 +159,9 @@ import "DPI-C" function int kap_acq_dpi_numpy(
   input int power,
   input int published_info
 );
+import "DPI-C" function void kap_acq_dpi_trial_seed(input longint seed);
+import "DPI-C" function int kap_acq_dpi_trial_below(input int bound);
+import "DPI-C" function real kap_acq_dpi_trial_uniform();
 import "DPI-C" function longint kap_acq_dpi_flip_seed(
   input longint first,
   input real code_phase,
@@ -1235,6 +1238,18 @@ task automatic acq_trial_options();
   if ($value$plusargs("ACQ_CN0=%f", number)) acq_trial_cn0 = number;
 endtask
 
+// Codes 1 to 32 in an order drawn from the trial generator
+task automatic acq_trial_prns(ref int prns[$]);
+  prns.delete();
+  for (int p = 1; p <= 32; p++) prns.push_back(p);
+  for (int k = 31; k > 0; k--) begin
+    int pick = kap_acq_dpi_trial_below(k + 1);
+    int held = prns[k];
+    prns[k] = prns[pick];
+    prns[pick] = held;
+  end
+endtask
+
 // Simulated time for a number of captures and coarse frames, with room to spare
 function automatic longint acq_time_for(input int captures, input longint frames);
   return longint'(captures) * 64'd12_000_000_000 + frames * 2048 * 3 * core_half + 64'd20_000_000_000;
@@ -1297,6 +1312,7 @@ task automatic test_acq_detection_42dbhz();
 
   acq_trial_options();
   acq_setup(16.0, 160.0, 4.092, 2.0, 1.0);
+  kap_acq_dpi_trial_seed(longint'(seed));
   s = acq_span(acq_default_settings(), acq_trial_span);
   time_limit_ps = acq_time_for(acq_trial_snapshots, longint
                                '(acq_trial_snapshots * acq_trial_codes) * s.bin_count * s.noncoh);
@@ -1307,12 +1323,11 @@ task automatic test_acq_detection_42dbhz();
   for (int snap = 0; snap < acq_trial_snapshots; snap++) begin
     int prns[$];
     int unsigned codes = 0;
-    for (int p = 1; p <= 32; p++) prns.push_back(p);
-    prns.shuffle();
+    acq_trial_prns(prns);
     acq_new_sky(2.0, longint'(seed) * 977 + snap);
     for (int k = 0; k < acq_trial_codes; k++) begin
-      real doppler = (real'(host.rand32()) / 4294967296.0 * 2.0 - 1.0) * acq_trial_span;
-      real phase = real'(host.rand32()) / 4294967296.0 * 1023.0;
+      real doppler = (kap_acq_dpi_trial_uniform() * 2.0 - 1.0) * acq_trial_span;
+      real phase = kap_acq_dpi_trial_uniform() * 1023.0;
       int  entry = prns[k] - 1;
       sat_of[entry] = kap_dpi_if_add_gps(prns[k], doppler, phase, acq_trial_cn0, 1);
       doppler_of[entry] = doppler;
@@ -1487,11 +1502,11 @@ task automatic test_acq_cold_search();
   int count = 10;
 
   acq_setup(16.0, 400.0, 4.092, 2.0, 60.0);
-  for (int p = 1; p <= 32; p++) prns.push_back(p);
-  prns.shuffle();
+  kap_acq_dpi_trial_seed(longint'(seed));
+  acq_trial_prns(prns);
   for (int k = 0; k < count; k++) begin
-    real doppler = (real'(host.rand32()) / 4294967296.0 * 2.0 - 1.0) * 6500.0;
-    real phase = real'(host.rand32()) / 4294967296.0 * 1023.0;
+    real doppler = (kap_acq_dpi_trial_uniform() * 2.0 - 1.0) * 6500.0;
+    real phase = kap_acq_dpi_trial_uniform() * 1023.0;
     sat_of[prns[k]-1]  = kap_dpi_if_add_gps(prns[k], doppler, phase, 45.0, 1);
     present[prns[k]-1] = 1'b1;
   end
@@ -2018,7 +2033,7 @@ task automatic test_acq_result_queue_full();
   acq_outcome_t out;
   int taken = 0;
 
-  acq_setup(4.096, 40.96, 0.5, 2.0, 60.0);
+  acq_setup(10.0, 100.0, 0.5, 2.0, 60.0);
   void'(kap_dpi_if_add_gps(20, 2200.0, 999.1, 46.0, 1));
   bring_up();
   acq_table_all_gps();
@@ -2113,7 +2128,7 @@ task automatic test_acq_request_queue_full();
   acq_words_t results[$];
   acq_outcome_t out;
 
-  acq_setup(4.096, 40.96, 0.5, 2.0, 60.0);
+  acq_setup(10.0, 100.0, 0.5, 2.0, 60.0);
   void'(kap_dpi_if_add_gps(5, -600.0, 400.0, 48.0, 1));
   bring_up();
   acq_table_all_gps();
@@ -2203,7 +2218,7 @@ task automatic test_acq_code_table_in_use();
   acq_words_t results[$];
   acq_outcome_t out;
 
-  acq_setup(4.096, 40.96, 0.5, 2.0, 40.0);
+  acq_setup(10.0, 100.0, 0.5, 2.0, 40.0);
   void'(kap_dpi_if_add_gps(2, 300.0, 4.5, 48.0, 1));
   bring_up();
   acq_table_all_gps();
@@ -2346,9 +2361,9 @@ function automatic longint unsigned acq_loop_word(input real samples_per_epoch, 
 endfunction
 
 // ----------------------------------------------------------------------------
-// A detected result handed to an idle channel with a start with handoff. GLONASS at
-// 5 MSPS where the build has it, else GPS at 8.192 MSPS, the lowest rates whose code
-// increments the tracking limits allow, because the loops need a few hundred epochs.
+// A detected result handed to an idle channel with a start with handoff. GLONASS
+// where the build has it, else GPS, at 10 MSPS, the lowest specified rate, because
+// the loops need a few hundred epochs.
 task automatic test_acq_handoff();
   acq_settings_t s;
   bit glonass = HAS_GLONASS != 0;
@@ -2378,7 +2393,7 @@ task automatic test_acq_handoff();
   int carr_lock_at = -1;
   int code_lock_at = -1;
 
-  acq_setup(glonass ? 5.0 : 8.192, 10.0, 1.25, 2.0, 1.0);
+  acq_setup(10.0, 100.0, 2.5, 2.0, 1.0);
   if (!$value$plusargs("ACQ_LOCK_MS=%f", lock_ms)) lock_ms = 300.0;
   time_limit_ps = longint'((lock_ms + 60.0) * 1.0e9);
   if (glonass) sat = kap_dpi_if_add_glonass(2345.0, 300.3, 47.0, 1);
@@ -2439,9 +2454,10 @@ task automatic test_acq_handoff();
     int n = 0;
     host.wait_samples(longint'(acq_fs / 100.0));
     foreach (records[k]) begin
-      if (rec_channel(records[k][0]) != 0) continue;
-      if (records[k][0][45] && carr_lock_at < 0) carr_lock_at = n;
-      if (records[k][0][44] && code_lock_at < 0) code_lock_at = n;
+      rec_view_t v = view(records[k]);
+      if (v.ch != 0) continue;
+      if (v.carr_lock && carr_lock_at < 0) carr_lock_at = n;
+      if (v.code_lock && code_lock_at < 0) code_lock_at = n;
       n++;
     end
   end

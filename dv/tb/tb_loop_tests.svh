@@ -535,9 +535,9 @@ task automatic pull_in_run(input real sample_mhz, input bit glonass, input real 
   finish_test();
 endtask
 
-// GLONASS at 5 MSPS with the faster FLL of loop_tracking, below the sample port's range
+// GLONASS at 10 MSPS with the faster FLL of loop_tracking
 task automatic test_loop_pull_in();
-  pull_in_run(5.0, 1'b1, 45.0, loop_tracking(5000.0, 1'b1), 150, 249, 20, 0.40);
+  pull_in_run(10.0, 1'b1, 45.0, loop_tracking(10000.0, 1'b1), 150, 249, 20, 0.40);
 endtask
 
 // GPS at 10 MSPS with the typical set, from what a search in 500 Hz bins hands over.
@@ -658,6 +658,27 @@ endtask
 
 task automatic test_glonass_pull_in_10msps();
   pull_in_run(10.0, 1'b1, 45.0, loop_typical(10000.0, 1'b1), 50, 100, 20, 0.90);
+endtask
+
+// Short GPS pull-in for the coverage run, with the start and the checks of
+// test_gps_pull_in. The typical set takes the FLL_KF of the bin-edge procedure (two
+// above the typical shift) and a BS_K of 3, which at 42 dB-Hz reaches bit sync and
+// four bits in about a third of the code periods of the typical set.
+function automatic loop_set_t loop_short(input real samples_per_epoch);
+  loop_set_t s = loop_typical(samples_per_epoch, 1'b0);
+  s.fll_kf = s.fll_kf + BIN_EDGE_FLL_STEP;
+  s.bs_k   = 3;
+  return s;
+endfunction
+
+task automatic test_gps_pull_in_short(input real cn0_db, input int min_hz, input int max_hz);
+  pull_in_run(10.0, 1'b0, cn0_db, loop_short(10000.0), min_hz, max_hz, 30, 0.60);
+endtask
+
+// Short bin-edge start for the coverage run: the typical set from 235 to 250 Hz off,
+// as in gps_pull_in_bin_edge, stopped after 400 code periods instead of 1,200
+task automatic test_gps_pull_in_bin_edge_short();
+  pull_in_run(10.0, 1'b0, 45.0, loop_typical(10000.0, 1'b0), 235, 250, 30, 0.40);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -791,9 +812,9 @@ task automatic retune_run(input real sample_mhz, input bit glonass, input loop_s
   finish_test();
 endtask
 
-// GLONASS at 5 MSPS with loop_tracking, below the sample port's range
+// GLONASS at 10 MSPS with loop_tracking
 task automatic test_retune_locked();
-  retune_run(5.0, 1'b1, loop_tracking(5000.0, 1'b1), 0.36);
+  retune_run(10.0, 1'b1, loop_tracking(10000.0, 1'b1), 0.36);
 endtask
 
 task automatic test_gps_retune_locked();
@@ -1180,9 +1201,9 @@ task automatic test_loop_budget_64();
   int worst = 0;
   real mean_worst = 0.0;
 
-  loop_setup(5.0, 1.25, 40.0);
+  loop_setup(10.0, 2.5, 40.0);
   sat = kap_dpi_if_add_glonass(-700.0, 350.25, 45.0, 1);
-  params = loop_word(loop_tracking(5000.0, 1'b1));
+  params = loop_word(loop_tracking(10000.0, 1'b1));
   bring_up();
   ready_percent = 100;
   stall_percent = 0;
@@ -1293,6 +1314,7 @@ function automatic bit is_loop_test(input string name);
     "gps_pull_in_45dbhz", "gps_pull_in_42dbhz", "gps_pull_in_bin_edge": return 1'b1;
     "gps_pull_in_bin_edge_wide", "gps_retune_locked": return 1'b1;
     "glonass_pull_in_10msps", "reconfig_zero_disturbance_32msps": return 1'b1;
+    "gps_pull_in_short", "gps_pull_in_bin_edge_short": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -1304,6 +1326,8 @@ task automatic run_loop_test(input string name);
     "gps_pull_in_45dbhz": test_gps_pull_in(45.0, 100, 200);
     "gps_pull_in_42dbhz": test_gps_pull_in(42.0, 100, 200);
     "gps_pull_in_bin_edge": test_gps_pull_in(45.0, 235, 250);
+    "gps_pull_in_short": test_gps_pull_in_short(42.0, 100, 200);
+    "gps_pull_in_bin_edge_short": test_gps_pull_in_bin_edge_short();
     "gps_pull_in_bin_edge_wide": test_gps_pull_in_bin_edge_wide(42.0);
     "gps_retune_locked": test_gps_retune_locked();
     "glonass_pull_in_10msps": test_glonass_pull_in_10msps();
