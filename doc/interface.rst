@@ -2054,7 +2054,9 @@ the ring valid completes in at most 9,000,000 cycles, including the wait for a s
 boundary.
 
 FFT saturation sets the sticky ACQ_STATUS.FFT_SAT bit, which raises FFT_SAT as it
-sets, and results are still reported. A write to ACQ_SAT_CLEAR clears the bit.
+sets, and results are still reported. The sums, peaks and bins of a request during which an FFT stage
+saturated are not specified to the bit, because the engines' internal word widths are
+not part of this specification. A write to ACQ_SAT_CLEAR clears the bit.
 
 Acquisition registers
 ~~~~~~~~~~~~~~~~~~~~~

@@ -76,14 +76,36 @@ void kap_acq_dpi_table(int entry, int mode, int poly, int init, int taps) {
 
 int kap_acq_dpi_length(int entry) { return kap_code_length(table[entry & 31].mode); }
 
-// Snapshots, from the logged samples of the ring start c0 on
+// The logged samples from one index on as the mitigation front end gives them to the
+// acquisition front, with the loads the scoreboard knows so far
+static int8_t *front_i;
+static int8_t *front_q;
+static uint64_t front_capacity;
+
+static void mitigated_from(uint64_t index) {
+  uint64_t inputs = sample_log.count - index;
+  if (inputs > front_capacity) {
+    front_capacity = inputs;
+    front_i = (int8_t *)realloc(front_i, (size_t)inputs);
+    front_q = (int8_t *)realloc(front_q, (size_t)inputs);
+  }
+  memcpy(front_i, sample_log.i + index, (size_t)inputs);
+  memcpy(front_q, sample_log.q + index, (size_t)inputs);
+  int missing = kap_m_front_end(sample_log.time + index, front_i, front_q, inputs);
+  if (missing) {
+    printf("ERROR acquisition model: %d logged samples are not in the scoreboard's log\n", missing);
+  }
+}
+
+// Snapshots, from the samples of the ring start c0 on
 static int snapshot_from(long long c0, int by_count, long long t_s, long long start_output,
                          int if_word, int rate, int shift) {
   uint64_t index;
   snapshot_valid = 0;
   if (!kap_acq_log_index(&sample_log, (uint64_t)c0, &index)) return KAP_ACQ_SNAP_SHORT;
-  const int8_t *in_i = sample_log.i + index;
-  const int8_t *in_q = sample_log.q + index;
+  mitigated_from(index);
+  const int8_t *in_i = front_i;
+  const int8_t *in_q = front_q;
   uint64_t inputs = sample_log.count - index;
   int code = by_count ? kap_acq_snapshot_build(&snapshot, in_i, in_q, inputs, (uint64_t)c0,
                                                (uint32_t)if_word, (uint32_t)rate, shift,
@@ -262,6 +284,19 @@ long long kap_acq_dpi_flip_seed(long long first, double code_phase, int length) 
   }
   return -1;
 }
+
+// Trial generator. The trials draw their codes, code phases and Doppler from here and
+// not from the simulator's own random stream, so every simulator runs the same trial
+// set for a seed.
+static kap_rng trial_rng;
+
+void kap_acq_dpi_trial_seed(long long seed) { kap_rng_seed(&trial_rng, (uint64_t)seed); }
+
+int kap_acq_dpi_trial_below(int bound) {
+  return bound > 0 ? (int)kap_rng_below(&trial_rng, (uint32_t)bound) : 0;
+}
+
+double kap_acq_dpi_trial_uniform(void) { return kap_rng_uniform(&trial_rng); }
 
 #ifdef __cplusplus
 }

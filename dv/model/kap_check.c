@@ -5,6 +5,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "kap_imf_model.h"
 #include "kap_model.h"
 
 // Register map
@@ -49,10 +50,25 @@
 #define REG_LATCH_RES 0x2000u
 #define REG_ACQ_FIRST 0x3000u
 #define REG_ACQ_LAST 0x3FFFu
+#define REG_IMF_CTRL 0x4000u
+#define REG_IMF_BLANK 0x4004u
+#define REG_IMF_BLANK_THR 0x4008u
+#define REG_IMF_BLANK_LIMIT 0x400Cu
+#define REG_IMF_N1_CFG 0x4010u
+#define REG_IMF_N1_Z 0x4014u
+#define REG_IMF_N2_CFG 0x4018u
+#define REG_IMF_N2_Z 0x401Cu
+#define REG_IMF_GAIN 0x4020u
+#define REG_IMF_APPLY 0x4030u
+#define REG_IMF_APPLY_STATUS 0x4034u
+#define REG_IMF_STAT_WINDOW 0x4040u
+#define REG_IMF_STAT_APPLY 0x4044u
+#define REG_IMF_STAT_APPLY_COUNT 0x4048u
+#define REG_IMF_STAT_LAST 0x407Cu
 
 #define KAP_ID_VALUE 0x4B415042u
 #define KAP_VERSION 0x0100u
-#define IRQ_BITS 11
+#define IRQ_BITS 14
 #define IRQ_SAMPLE_OVERFLOW 0
 #define IRQ_DUMP_DROP 1
 #define IRQ_MEAS_DROP 2
@@ -61,12 +77,19 @@
 #define IRQ_LATCH_DONE 5
 #define IRQ_LATCH_LATE 6
 #define IRQ_LOCK_CHANGE 7
+#define IRQ_IMF_ENGAGE 11
+#define IRQ_IMF_RELEASE 12
+#define IRQ_IMF_BLANK_LIMIT 13
 #define FIFO_BLOCKS 8
 #define DROP_SATURATED 0xFFFFu
 #define MAX_SEGMENTS 64
 #define MAX_MESSAGES 400
 #define NODE_LIMIT 400000
 #define LOOP_DRAIN_PS 400000000ll
+#define IMF_LATENCY 19
+#define IMF_CFG_WORDS 9
+#define IMF_STAT_WORDS 16
+#define IMF_WIN_MIN_STEPS 64
 
 enum { REG_UNMAPPED = 0, REG_RW, REG_RO, REG_WO, REG_W1C, REG_ACQ };
 enum { CE_DECIDE = 0, CE_STATUS, CE_LATCH };
@@ -130,6 +153,54 @@ typedef struct {
 
 enum { LATCH_PENDING = 0, LATCH_CAPTURED, LATCH_LATE, LATCH_REPLACED, LATCH_UNKNOWN };
 
+// Mitigation front end. An epoch runs from one sample-side reset to the next; its steps
+// are the samples the DUT took in it, kept so that the front end can be run once the
+// load steps are known.
+typedef struct {
+  int64_t start;
+  int segment;
+  int64_t first;
+  int64_t count;
+  int active;
+} imf_epoch;
+
+typedef struct {
+  int segment;
+  uint8_t seq;
+  uint32_t cfg[IMF_CFG_WORDS];
+  int64_t t_a;
+  int64_t t_b;
+} imf_applied;
+
+typedef struct {
+  int epoch;
+  int64_t step;
+  int apply;
+  int learned;
+} imf_load;
+
+typedef struct {
+  int epoch;
+  int segment;
+  int64_t t;
+  uint32_t word[IMF_STAT_WORDS];
+  unsigned events;
+  int skip_known;
+} imf_bundle;
+
+typedef struct {
+  int64_t t_a;
+  int64_t t_b;
+  uint32_t addr;
+  uint32_t data;
+  int segment;
+} imf_read;
+
+typedef struct {
+  int64_t from;
+  int64_t to;
+} time_span;
+
 static struct {
   int channels;
   int has_glonass;
@@ -174,6 +245,41 @@ static struct {
   uint64_t dumps_expected;
   uint64_t fed_samples;
 
+  int64_t *step_t;
+  int8_t *step_i;
+  int8_t *step_q;
+  int64_t nsteps;
+  int64_t cap_steps;
+  imf_epoch *epochs;
+  int nepochs;
+  int cap_epochs;
+  int64_t *block_src;
+  int64_t cap_block_src;
+  int64_t pack_src;
+  int64_t last_sample_t;
+  int64_t sample_period;
+  time_span *pauses;
+  int npauses;
+  int cap_pauses;
+  imf_applied *applies;
+  int napplies;
+  int cap_applies;
+  imf_load *loads;
+  int nloads;
+  int cap_loads;
+  imf_bundle *bundles;
+  int nbundles;
+  int cap_bundles;
+  imf_read *imf_reads;
+  int nimf_reads;
+  int cap_imf_reads;
+  int imf_unreported;
+  char imf_unreported_text[256];
+  int8_t *out_i;
+  int8_t *out_q;
+  int64_t cap_out;
+  int quiet;
+
   char *msg[MAX_MESSAGES];
   int nmsg;
   int errors;
@@ -186,6 +292,7 @@ static void message(int is_error, const char *format, ...) {
   va_start(args, format);
   vsnprintf(buffer, sizeof buffer, format, args);
   va_end(args);
+  if (M.quiet) return;
   if (is_error) M.errors++;
   if (M.nmsg >= MAX_MESSAGES) {
     M.dropped_messages++;
@@ -215,6 +322,18 @@ void kap_m_begin(int channels, int has_glonass, int has_fine, int64_t latency_ps
   free(M.expected_valid);
   free(M.arms);
   free(M.late_blocks);
+  free(M.step_t);
+  free(M.step_i);
+  free(M.step_q);
+  free(M.epochs);
+  free(M.block_src);
+  free(M.pauses);
+  free(M.applies);
+  free(M.loads);
+  free(M.bundles);
+  free(M.imf_reads);
+  free(M.out_i);
+  free(M.out_q);
   memset(&M, 0, sizeof M);
   M.channels = channels;
   M.has_glonass = has_glonass;
@@ -225,7 +344,52 @@ void kap_m_begin(int channels, int has_glonass, int has_fine, int64_t latency_ps
   M.seg[0].start = 0;
   M.seg[0].end = INT64_MAX;
   M.core_in_reset = 1;
+  M.last_sample_t = -1;
   kap_wipe_init();
+}
+
+// A sample-side reset, or the copy of a core reset, starts a new epoch
+static void imf_new_epoch(int64_t t) {
+  if (M.nepochs && M.epochs[M.nepochs - 1].count == 0) {
+    M.epochs[M.nepochs - 1].start = t;
+    M.epochs[M.nepochs - 1].segment = M.nseg - 1;
+    return;
+  }
+  GROW(M.epochs, M.nepochs, M.cap_epochs, imf_epoch);
+  imf_epoch *e = &M.epochs[M.nepochs++];
+  memset(e, 0, sizeof *e);
+  e->start = t;
+  e->segment = M.nseg - 1;
+  e->first = M.nsteps;
+  M.last_sample_t = -1;
+}
+
+static void imf_log_step(int64_t t, int i, int q) {
+  // The first epoch starts at the core release, before its first sample is stored, so
+  // that step 0 is that sample and a load estimated from the release falls on step 0
+  if (!M.nepochs) imf_new_epoch(M.seg[M.nseg - 1].start);
+  if (M.nsteps >= M.cap_steps) {
+    M.cap_steps = M.cap_steps ? 2 * M.cap_steps : 1 << 16;
+    M.step_t = (int64_t *)realloc(M.step_t, (size_t)M.cap_steps * sizeof(int64_t));
+    M.step_i = (int8_t *)realloc(M.step_i, (size_t)M.cap_steps);
+    M.step_q = (int8_t *)realloc(M.step_q, (size_t)M.cap_steps);
+  }
+  M.step_t[M.nsteps] = t;
+  M.step_i[M.nsteps] = (int8_t)i;
+  M.step_q[M.nsteps] = (int8_t)q;
+  M.nsteps++;
+  M.epochs[M.nepochs - 1].count++;
+  if (M.last_sample_t >= 0 && (M.sample_period == 0 || t - M.last_sample_t < M.sample_period)) {
+    M.sample_period = t - M.last_sample_t;
+  }
+  M.last_sample_t = t;
+}
+
+// Samples still filling the pipeline of the current epoch
+static int imf_fill(void) {
+  if (!M.nepochs) return 0;
+  int64_t count = M.epochs[M.nepochs - 1].count;
+  return count < IMF_LATENCY ? (int)count : IMF_LATENCY;
 }
 
 void kap_m_set_period(int64_t period_ps) { M.period = period_ps; }
@@ -240,6 +404,11 @@ static void append_block(int64_t t) {
   b->segment = M.nseg - 1;
   b->fed_time = t;
   b->latch_lane = -1;
+  if (M.nblocks >= M.cap_block_src) {
+    M.cap_block_src = M.cap_block_src ? 2 * M.cap_block_src : 256;
+    M.block_src = (int64_t *)realloc(M.block_src, (size_t)M.cap_block_src * sizeof(int64_t));
+  }
+  M.block_src[M.nblocks] = M.pack_src;
 
   int unknown_gap = M.pending_unknown || M.drop_run >= DROP_SATURATED;
   if (unknown_gap) {
@@ -262,10 +431,17 @@ static void append_block(int64_t t) {
   M.seg[M.nseg - 1].end_block = M.nblocks;
 }
 
+// Each sample taken is a step of the front end; the sample it emits is the one taken
+// IMF_LATENCY steps earlier. The packed values are the input for now and are replaced
+// by the front end's output when the test is checked.
 void kap_m_sample(int64_t t, int i, int q) {
   M.fed_samples++;
-  M.pack_i[M.pack_count] = (int8_t)i;
-  M.pack_q[M.pack_count] = (int8_t)q;
+  imf_log_step(t, i, q);
+  if (M.epochs[M.nepochs - 1].count <= IMF_LATENCY) return;
+  int64_t src = M.nsteps - 1 - IMF_LATENCY;
+  if (M.pack_count == 0) M.pack_src = src;
+  M.pack_i[M.pack_count] = M.step_i[src];
+  M.pack_q[M.pack_count] = M.step_q[src];
   if (++M.pack_count < 8) return;
   M.pack_count = 0;
 
@@ -305,6 +481,7 @@ void kap_m_core_reset(int64_t t) {
   M.paused = 0;
   M.fifo_count = 0;
   M.core_in_reset = 1;
+  imf_new_epoch(t);
 }
 
 void kap_m_core_release(int64_t t) {
@@ -314,8 +491,8 @@ void kap_m_core_release(int64_t t) {
 
 // A sample reset within a core reset is not a gap: the count starts again anyway
 void kap_m_sample_reset(int64_t t) {
-  (void)t;
   M.pack_count = 0;
+  imf_new_epoch(t);
   M.drop_run = 0;
   if (!M.core_in_reset) M.pending_unknown = 1;
 }
@@ -350,9 +527,14 @@ void kap_m_core_pause(int64_t t) {
   M.paused = 1;
   M.fifo_count = 0;
   M.pause_first_block = M.nblocks;
+  GROW(M.pauses, M.npauses, M.cap_pauses, time_span);
+  M.pauses[M.npauses].from = t;
+  M.pauses[M.npauses].to = INT64_MAX;
+  M.npauses++;
 }
 
 void kap_m_core_resume(int64_t t) {
+  if (M.npauses) M.pauses[M.npauses - 1].to = t;
   for (int k = M.pause_first_block; k < M.nblocks; k++) M.blocks[k].fed_time = t;
   M.paused = 0;
 }
@@ -394,7 +576,7 @@ void kap_m_record(int64_t t, const uint64_t beat[8]) {
 }
 
 uint64_t kap_m_fed_samples(void) { return M.fed_samples; }
-int kap_m_pack_phase(void) { return M.pack_count; }
+int kap_m_pack_phase(void) { return M.pack_count + imf_fill(); }
 uint64_t kap_m_dumps_expected(void) { return M.dumps_expected; }
 int kap_m_era(void) { return M.era; }
 uint64_t kap_m_count(void) { return M.tag_next; }
@@ -450,7 +632,53 @@ static int reg_class(uint32_t addr, int channels) {
     return REG_RO;
   }
   if (addr >= REG_ACQ_FIRST && addr <= REG_ACQ_LAST) return REG_ACQ;
+  if (addr >= REG_IMF_CTRL && addr <= REG_IMF_GAIN) return REG_RW;
+  if (addr == REG_IMF_APPLY) return REG_WO;
+  if (addr == REG_IMF_APPLY_STATUS) return REG_RO;
+  if (addr >= REG_IMF_STAT_WINDOW && addr <= REG_IMF_STAT_LAST) return REG_RO;
   return REG_UNMAPPED;
+}
+
+// Mitigation configuration registers: fields kept, reset values and range checks
+static const uint32_t imf_reset_value[IMF_CFG_WORDS] = {
+    0x00000A00u, 0x10040408u, 0x00180100u, 0x00000020u, 0x18300426u,
+    0x00004000u, 0x18300426u, 0x00004000u, 0x00503820u};
+
+static const uint32_t imf_field_mask[IMF_CFG_WORDS] = {
+    0x80001F7Fu, 0xFF0F1F1Fu, 0x003F0FFFu, 0x000000FFu, 0xFFFF0FFFu,
+    0xFFFFFFFFu, 0xFFFF0FFFu, 0xFFFFFFFFu, 0x00FFFF3Fu};
+
+static int imf_value_ok(uint32_t addr, uint32_t data) {
+  switch (addr) {
+    case REG_IMF_CTRL: {
+      uint32_t win = (data >> 8) & 0x1Fu;
+      return win >= 6 && win <= 16;
+    }
+    case REG_IMF_BLANK: {
+      uint32_t w = data & 0x1Fu;
+      uint32_t n = (data >> 8) & 0x1Fu;
+      return w >= 1 && w <= 16 && n >= 1 && n <= w;
+    }
+    case REG_IMF_BLANK_THR: {
+      uint32_t k = (data >> 16) & 0x3Fu;
+      return k >= 9;
+    }
+    case REG_IMF_N1_CFG:
+    case REG_IMF_N2_CFG: {
+      uint32_t m = data & 0xFu;
+      uint32_t h = (data >> 8) & 0xFu;
+      uint32_t r_on = (data >> 16) & 0xFFu;
+      uint32_t r_off = (data >> 24) & 0xFFu;
+      return m >= 2 && m <= 9 && h >= 1 && r_on >= 0x10 && r_off >= 0x10 && r_off <= r_on;
+    }
+    case REG_IMF_GAIN: {
+      uint32_t low = (data >> 8) & 0xFFu;
+      uint32_t high = (data >> 16) & 0xFFu;
+      return high >= low + (low >> 3) + 2;
+    }
+    default:
+      return 1;
+  }
 }
 
 static uint32_t rw_mask(uint32_t addr) {
@@ -475,15 +703,16 @@ static uint32_t rw_mask(uint32_t addr) {
     case REG_STG_HO_ERA:
       return 0xFu;
     default:
+      if (addr >= REG_IMF_CTRL && addr <= REG_IMF_GAIN) return imf_field_mask[(addr - REG_IMF_CTRL) / 4];
       return 0xFFFFFFFFu;
   }
 }
 
 int kap_m_write_expect(uint32_t addr, uint32_t data, uint32_t strb) {
-  (void)data;
   if ((strb & 0xFu) != 0xFu) return KAP_SLVERR;
   int cls = reg_class(addr, M.channels);
   if (cls == REG_UNMAPPED) return KAP_SLVERR;
+  if (!imf_value_ok(addr & 0xFFFCu, data)) return KAP_SLVERR;
   return KAP_OKAY;
 }
 
@@ -1027,6 +1256,526 @@ static void resolve_latches(const axi_event *sorted, int count) {
   }
 }
 
+// Mitigation front end: loads, replay and status
+static int64_t imf_sample_period(void) { return M.sample_period ? M.sample_period : 62500; }
+
+// A bundle reaches the core within a few sample and core cycles of its capture
+static int64_t imf_margin(void) { return 4 * imf_sample_period() + 12 * M.period; }
+
+static int64_t steps_before(const imf_epoch *e, int64_t t) {
+  int64_t lo = 0;
+  int64_t hi = e->count;
+  while (lo < hi) {
+    int64_t mid = (lo + hi) / 2;
+    if (M.step_t[e->first + mid] < t) {
+      lo = mid + 1;
+    } else {
+      hi = mid;
+    }
+  }
+  return lo;
+}
+
+static int64_t step_time(const imf_epoch *e, int64_t step) { return M.step_t[e->first + step]; }
+
+// The latest apply of the segment accepted before t, or -1 for the reset set
+static int imf_applied_at(int segment, int64_t t) {
+  int found = -1;
+  for (int k = 0; k < M.napplies; k++) {
+    if (M.applies[k].segment == segment && M.applies[k].t_a < t) found = k;
+  }
+  return found;
+}
+
+static int imf_apply_for_seq(int segment, unsigned seq, int64_t t) {
+  int found = -1;
+  for (int k = 0; k < M.napplies; k++) {
+    if (M.applies[k].segment == segment && M.applies[k].t_a < t && M.applies[k].seq == seq) found = k;
+  }
+  return found;
+}
+
+static int imf_paused_between(int64_t from, int64_t to) {
+  for (int k = 0; k < M.npauses; k++) {
+    if (M.pauses[k].from <= to && M.pauses[k].to >= from) return 1;
+  }
+  return 0;
+}
+
+static void imf_add_load(int epoch, int64_t step, int apply, int learned) {
+  GROW(M.loads, M.nloads, M.cap_loads, imf_load);
+  imf_load *l = &M.loads[M.nloads++];
+  l->epoch = epoch;
+  l->step = step;
+  l->apply = apply;
+  l->learned = learned;
+}
+
+static int compare_load(const void *a, const void *b) {
+  const imf_load *x = (const imf_load *)a;
+  const imf_load *y = (const imf_load *)b;
+  if (x->epoch != y->epoch) return x->epoch - y->epoch;
+  if (x->step != y->step) return x->step < y->step ? -1 : 1;
+  return x->apply - y->apply;
+}
+
+// Index of the IMF_STAT_WINDOW read whose copy a status read returns, or -1
+static int *imf_read_set(void) {
+  int *set = (int *)malloc(sizeof(int) * (size_t)(M.nimf_reads ? M.nimf_reads : 1));
+  int current = -1;
+  int segment = -1;
+  for (int k = 0; k < M.nimf_reads; k++) {
+    const imf_read *r = &M.imf_reads[k];
+    if (r->segment != segment) {
+      segment = r->segment;
+      current = -1;
+    }
+    if (r->addr == REG_IMF_STAT_WINDOW) current = k;
+    set[k] = r->addr == REG_IMF_APPLY_STATUS ? -1 : current;
+  }
+  return set;
+}
+
+static int imf_read_word(const int *set, int window_read, uint32_t addr, uint32_t *data) {
+  for (int k = window_read + 1; k < M.nimf_reads && set[k] == window_read; k++) {
+    if (M.imf_reads[k].addr == addr) {
+      *data = M.imf_reads[k].data;
+      return 1;
+    }
+  }
+  return 0;
+}
+
+// The DUT reports the load in effect at a window end: the sequence number and the
+// output count at the load step minus IMF_LATENCY. The load belongs to the latest
+// epoch that had taken that step, and a full window after it, before the read.
+static void imf_learn(const int *set) {
+  for (int k = 0; k < M.nimf_reads; k++) {
+    const imf_read *r = &M.imf_reads[k];
+    uint32_t apply_word, count;
+    if (r->addr != REG_IMF_STAT_WINDOW || r->data == 0) continue;
+    if (!imf_read_word(set, k, REG_IMF_STAT_APPLY, &apply_word)) continue;
+    if (!imf_read_word(set, k, REG_IMF_STAT_APPLY_COUNT, &count)) continue;
+    if (!(apply_word & 0x10u)) continue;
+    unsigned seq = apply_word & 0xFu;
+    int64_t step = (int64_t)(uint32_t)(count + IMF_LATENCY);
+    int epoch = -1;
+    for (int e = M.nepochs - 1; e >= 0 && epoch < 0; e--) {
+      const imf_epoch *E = &M.epochs[e];
+      if (E->segment != r->segment || E->start > r->t_a || step >= E->count) continue;
+      if (step_time(E, step) >= r->t_a) continue;
+      if (steps_before(E, r->t_a) < step + IMF_WIN_MIN_STEPS) continue;
+      epoch = e;
+    }
+    if (epoch < 0) {
+      message(1, "IMF status read at %lld ps reports sequence %u loaded at output count 0x%08x, "
+              "a step that no epoch had taken a window before the read",
+              (long long)r->t_a, seq, count);
+      continue;
+    }
+    int apply = imf_apply_for_seq(r->segment, seq, step_time(&M.epochs[epoch], step));
+    if (apply < 0 && seq != 0) {
+      message(1, "IMF status read at %lld ps reports sequence %u loaded at step %lld, "
+              "but no apply with that number was accepted before that step",
+              (long long)r->t_a, seq, (long long)step);
+      continue;
+    }
+    int known = 0;
+    for (int l = 0; l < M.nloads; l++) {
+      const imf_load *x = &M.loads[l];
+      if (x->epoch != epoch || x->step != step) continue;
+      known = 1;
+      if (x->apply != apply) {
+        message(1, "IMF status read at %lld ps reports sequence %u loaded at step %lld, where "
+                "an earlier read reported another set", (long long)r->t_a, seq, (long long)step);
+      }
+    }
+    if (!known) imf_add_load(epoch, step, apply, 1);
+  }
+}
+
+// Every epoch loads the applied set current at its start, and each apply written in
+// it. Loads that no read reported are placed a few cycles after the write, unless a
+// reported load of a later apply comes first.
+static void imf_estimate(void) {
+  int64_t delay = 2 * imf_sample_period() + 3 * M.period;
+  int learned = M.nloads;
+  for (int e = 0; e < M.nepochs; e++) {
+    const imf_epoch *E = &M.epochs[e];
+    int64_t end = INT64_MAX;
+    for (int f = e + 1; f < M.nepochs; f++) {
+      if (M.epochs[f].segment == E->segment) {
+        end = M.epochs[f].start;
+        break;
+      }
+    }
+    if (E->count == 0) continue;
+    for (int k = -1; k < M.napplies; k++) {
+      int apply;
+      int64_t from;
+      if (k < 0) {
+        apply = imf_applied_at(E->segment, E->start);
+        from = E->start;
+      } else {
+        if (M.applies[k].segment != E->segment) continue;
+        if (M.applies[k].t_a < E->start || M.applies[k].t_a >= end) continue;
+        apply = k;
+        from = M.applies[k].t_b;
+      }
+      int seen = 0;
+      for (int l = 0; l < learned; l++) {
+        if (M.loads[l].epoch == e && M.loads[l].apply == apply) seen = 1;
+      }
+      if (seen) continue;
+      int64_t step = steps_before(E, from + delay);
+      if (step >= E->count) continue;
+      int later = 0;
+      for (int l = 0; l < learned; l++) {
+        if (M.loads[l].epoch == e && M.loads[l].apply > apply && M.loads[l].step <= step) later = 1;
+      }
+      if (later) continue;
+      if (apply >= 0 && !M.imf_unreported++) {
+        snprintf(M.imf_unreported_text, sizeof M.imf_unreported_text,
+                 "IMF apply %u written at %lld ps: no status read reported its load in the epoch "
+                 "from %lld ps, so it is taken at step %lld", M.applies[apply].seq,
+                 (long long)M.applies[apply].t_a, (long long)E->start, (long long)step);
+      }
+      imf_add_load(e, step, apply, 0);
+    }
+  }
+  qsort(M.loads, (size_t)M.nloads, sizeof(imf_load), compare_load);
+}
+
+static int imf_segment_active(int segment) {
+  for (int k = 0; k < M.napplies; k++) {
+    if (M.applies[k].segment == segment) return 1;
+  }
+  for (int k = 0; k < M.nimf_reads; k++) {
+    if (M.imf_reads[k].segment == segment) return 1;
+  }
+  return 0;
+}
+
+// Runs the front end over every epoch that may differ from a plain delay, and replaces
+// the packed values with its output
+static void imf_replay(void) {
+  if (M.nsteps > M.cap_out) {
+    M.cap_out = M.cap_steps;
+    M.out_i = (int8_t *)realloc(M.out_i, (size_t)M.cap_out);
+    M.out_q = (int8_t *)realloc(M.out_q, (size_t)M.cap_out);
+  }
+  int8_t *out_i = M.out_i;
+  int8_t *out_q = M.out_q;
+  if (M.nsteps) {
+    memcpy(out_i, M.step_i, (size_t)M.nsteps);
+    memcpy(out_q, M.step_q, (size_t)M.nsteps);
+  }
+  kap_imf_model *model = (kap_imf_model *)malloc(sizeof *model);
+  int next_load = 0;
+  M.nbundles = 0;
+
+  for (int e = 0; e < M.nepochs; e++) {
+    imf_epoch *E = &M.epochs[e];
+    while (next_load < M.nloads && M.loads[next_load].epoch < e) next_load++;
+    E->active = imf_segment_active(E->segment);
+    if (!E->active) continue;
+    kap_imf_init(model);
+    int mismatch = 0;
+    for (int64_t n = 0; n < E->count; n++) {
+      while (next_load < M.nloads && M.loads[next_load].epoch == e && M.loads[next_load].step == n) {
+        int apply = M.loads[next_load].apply;
+        if (apply >= 0) {
+          kap_imf_load(model, M.applies[apply].cfg, M.applies[apply].seq);
+        } else {
+          kap_imf_load(model, imf_reset_value, 0);
+        }
+        next_load++;
+      }
+      int64_t g = E->first + n;
+      int oi = 0;
+      int oq = 0;
+      unsigned result = kap_imf_step(model, M.step_i[g], M.step_q[g], &oi, &oq);
+      if (((result & KAP_IMF_OUT) != 0) != (n >= IMF_LATENCY) && !mismatch) {
+        message(1, "front end model %s an output at step %lld", n >= IMF_LATENCY ? "gave no" : "gave",
+                (long long)n);
+        mismatch = 1;
+      }
+      if ((result & KAP_IMF_OUT) && n >= IMF_LATENCY) {
+        out_i[g - IMF_LATENCY] = (int8_t)oi;
+        out_q[g - IMF_LATENCY] = (int8_t)oq;
+      }
+      if (result & KAP_IMF_WINDOW) {
+        GROW(M.bundles, M.nbundles, M.cap_bundles, imf_bundle);
+        imf_bundle *b = &M.bundles[M.nbundles++];
+        b->epoch = e;
+        b->segment = E->segment;
+        b->t = M.step_t[g];
+        kap_imf_status(model, b->word, &b->events);
+        kap_imf_events_taken(model);
+        b->skip_known = !imf_paused_between(E->start, b->t);
+      }
+    }
+  }
+  free(model);
+
+  for (int b = 0; b < M.nblocks; b++) {
+    for (int k = 0; k < 8; k++) {
+      int64_t src = M.block_src[b] + k;
+      M.blocks[b].i[k] = out_i[src];
+      M.blocks[b].q[k] = out_q[src];
+    }
+  }
+}
+
+// The status read copy: which bundles may have been live when IMF_STAT_WINDOW was read
+static int imf_window_bundle(const imf_read *r, int *found) {
+  int64_t margin = imf_margin();
+  int first = -1;
+  int last = -1;
+  for (int k = 0; k < M.nbundles; k++) {
+    if (M.bundles[k].segment != r->segment) continue;
+    if (first < 0) first = k;
+    last = k;
+  }
+  *found = 0;
+  int match = -2;
+  for (int j = last; j >= first - 1 && first >= 0; j--) {
+    if (j >= first && M.bundles[j].segment != r->segment) continue;
+    int next = -1;
+    for (int k = j + 1; k <= last; k++) {
+      if (M.bundles[k].segment == r->segment) {
+        next = k;
+        break;
+      }
+    }
+    int arrived = j < first || M.bundles[j].t <= r->t_b;
+    int replaced = next >= 0 && M.bundles[next].t + margin < r->t_a;
+    if (!arrived || replaced) continue;
+    uint32_t window = j < first ? 0 : M.bundles[j].word[0];
+    if (window == r->data) {
+      match = j < first ? -1 : j;
+      break;
+    }
+  }
+  if (first < 0 && r->data == 0) match = -1;
+  *found = match != -2;
+  return match;
+}
+
+static const char *const imf_stat_names[IMF_STAT_WORDS] = {
+    "IMF_STAT_WINDOW",        "IMF_STAT_APPLY",        "IMF_STAT_APPLY_COUNT", "IMF_STAT_N1_Z",
+    "IMF_STAT_N1_PIN",        "IMF_STAT_N1_POUT",      "IMF_STAT_N2_Z",        "IMF_STAT_N2_PIN",
+    "IMF_STAT_N2_POUT",       "IMF_STAT_GAIN",         "IMF_STAT_THR",         "IMF_STAT_BLANKED",
+    "IMF_STAT_PULSES",        "IMF_STAT_BLANKED_TOTAL", "IMF_STAT_PULSES_TOTAL", "IMF_STAT_FLAGS"};
+
+static void imf_check_status(const int *set) {
+  int unchecked = 0;
+  int *copy = (int *)malloc(sizeof(int) * (size_t)(M.nimf_reads ? M.nimf_reads : 1));
+  for (int k = 0; k < M.nimf_reads; k++) {
+    const imf_read *r = &M.imf_reads[k];
+    copy[k] = -2;
+    if (r->addr != REG_IMF_STAT_WINDOW) continue;
+    int found;
+    int bundle = imf_window_bundle(r, &found);
+    if (!found) {
+      message(1, "IMF_STAT_WINDOW read at %lld ps got %u, a window count that no bundle of the "
+              "model could have left in the live status", (long long)r->t_a, r->data);
+      continue;
+    }
+    copy[k] = bundle;
+  }
+
+  for (int k = 0; k < M.nimf_reads; k++) {
+    const imf_read *r = &M.imf_reads[k];
+    if (r->addr == REG_IMF_APPLY_STATUS || r->addr == REG_IMF_STAT_WINDOW) continue;
+    int word = (int)((r->addr - REG_IMF_STAT_WINDOW) / 4);
+    uint32_t want = 0;
+    uint32_t mask = 0xFFFFFFFFu;
+    if (set[k] >= 0) {
+      int bundle = copy[set[k]];
+      if (bundle == -2) {
+        unchecked++;
+        continue;
+      }
+      if (bundle >= 0) {
+        want = M.bundles[bundle].word[word];
+        if (word == 1 && !M.bundles[bundle].skip_known) mask = 0xFFFF00FFu;
+      }
+    }
+    if ((r->data ^ want) & mask) {
+      message(1, "%s read at %lld ps got 0x%08x, expected 0x%08x (copy of window %u)",
+              imf_stat_names[word], (long long)r->t_a, r->data, want,
+              set[k] >= 0 && copy[set[k]] >= 0 ? M.bundles[copy[set[k]]].word[0] : 0);
+    }
+  }
+  if (unchecked) message(0, "%d IMF status reads followed an unexplained window count", unchecked);
+  free(copy);
+}
+
+// IMF_APPLY_STATUS: the number of the last apply, and BUSY where the ports tell it
+static void imf_check_apply_status(void) {
+  int64_t margin = imf_margin();
+  for (int k = 0; k < M.nimf_reads; k++) {
+    const imf_read *r = &M.imf_reads[k];
+    if (r->addr != REG_IMF_APPLY_STATUS) continue;
+    int last = -1;
+    int racing = 0;
+    for (int a = 0; a < M.napplies; a++) {
+      if (M.applies[a].segment != r->segment) continue;
+      if (M.applies[a].t_a < r->t_a && M.applies[a].t_b + M.period < r->t_a) last = a;
+      else if (M.applies[a].t_a <= r->t_b) racing = 1;
+    }
+    if (racing) continue;
+    uint32_t want = last >= 0 ? M.applies[last].seq : 0;
+    uint32_t mask = 0xFu;
+    if (last >= 0) {
+      int64_t loaded_at = -1;
+      int steps_after = 0;
+      for (int e = 0; e < M.nepochs; e++) {
+        const imf_epoch *E = &M.epochs[e];
+        if (E->segment != r->segment) continue;
+        if (steps_before(E, r->t_b) > steps_before(E, M.applies[last].t_a)) steps_after = 1;
+      }
+      for (int l = 0; l < M.nloads && loaded_at < 0; l++) {
+        const imf_load *x = &M.loads[l];
+        if (x->apply != last || !x->learned) continue;
+        loaded_at = step_time(&M.epochs[x->epoch], x->step);
+      }
+      int reset_since = 0;
+      for (int e = 0; e < M.nepochs; e++) {
+        if (M.epochs[e].segment == r->segment && loaded_at >= 0 && M.epochs[e].start > loaded_at &&
+            M.epochs[e].start <= r->t_b) {
+          reset_since = 1;
+        }
+      }
+      if (!steps_after) {
+        // A load happens only at a step
+        want |= 0x10u;
+        mask |= 0x10u;
+      } else if (loaded_at >= 0 && r->t_b < loaded_at) {
+        want |= 0x10u;
+        mask |= 0x10u;
+      } else if (loaded_at >= 0 && r->t_a > loaded_at + margin && !reset_since) {
+        mask |= 0x10u;
+      }
+    }
+    mask |= 0xFFFFFFE0u;
+    if ((r->data ^ want) & mask) {
+      message(1, "IMF_APPLY_STATUS read at %lld ps got 0x%08x, expected 0x%08x (mask 0x%08x)",
+              (long long)r->t_a, r->data, want, mask);
+    }
+  }
+}
+
+// Applies and IMF status reads of the AXI log, in acceptance order
+static void imf_collect(const axi_event *sorted, int count) {
+  uint32_t regs[IMF_CFG_WORDS];
+  uint8_t seq = 0;
+  int current_segment = 0;
+  memcpy(regs, imf_reset_value, sizeof regs);
+  M.napplies = 0;
+  M.nimf_reads = 0;
+  for (int k = 0; k < count; k++) {
+    const axi_event *e = &sorted[k];
+    if (e->segment != current_segment) {
+      memcpy(regs, imf_reset_value, sizeof regs);
+      seq = 0;
+      current_segment = e->segment;
+    }
+    if (e->resp < 0 || in_reset(e->t_a)) continue;
+    if (e->is_write) {
+      if (kap_m_write_expect(e->addr, e->data, e->strb) != KAP_OKAY) continue;
+      if (e->addr >= REG_IMF_CTRL && e->addr <= REG_IMF_GAIN) {
+        regs[(e->addr - REG_IMF_CTRL) / 4] = e->data & rw_mask(e->addr);
+      } else if (e->addr == REG_IMF_APPLY) {
+        seq = (uint8_t)((seq + 1) & 0xFu);
+        GROW(M.applies, M.napplies, M.cap_applies, imf_applied);
+        imf_applied *a = &M.applies[M.napplies++];
+        a->segment = e->segment;
+        a->seq = seq;
+        memcpy(a->cfg, regs, sizeof a->cfg);
+        a->t_a = e->t_a;
+        a->t_b = e->t_b;
+      }
+      continue;
+    }
+    if (e->resp != KAP_OKAY) continue;
+    if (e->addr == REG_IMF_APPLY_STATUS ||
+        (e->addr >= REG_IMF_STAT_WINDOW && e->addr <= REG_IMF_STAT_LAST)) {
+      GROW(M.imf_reads, M.nimf_reads, M.cap_imf_reads, imf_read);
+      imf_read *x = &M.imf_reads[M.nimf_reads++];
+      x->t_a = e->t_a;
+      x->t_b = e->t_b;
+      x->addr = e->addr;
+      x->data = e->data;
+      x->segment = e->segment;
+    }
+  }
+}
+
+// Loads as the status reads report them or as estimated, and the front end run with them
+static int *imf_run(const axi_event *sorted, int count) {
+  imf_collect(sorted, count);
+  M.nloads = 0;
+  M.imf_unreported = 0;
+  int *set = imf_read_set();
+  imf_learn(set);
+  imf_estimate();
+  imf_replay();
+  return set;
+}
+
+static void imf_check(const axi_event *sorted, int count) {
+  int *set = imf_run(sorted, count);
+  imf_check_status(set);
+  imf_check_apply_status();
+  free(set);
+}
+
+// The AXI log in acceptance order, each access with its segment
+static axi_event *sorted_axi(void) {
+  axi_event *sorted = (axi_event *)malloc(sizeof(axi_event) * (size_t)(M.naxi ? M.naxi : 1));
+  memcpy(sorted, M.axi, sizeof(axi_event) * (size_t)M.naxi);
+  qsort(sorted, (size_t)M.naxi, sizeof(axi_event), compare_axi);
+  for (int k = 0; k < M.naxi; k++) sorted[k].segment = segment_of(sorted[k].t_a);
+  return sorted;
+}
+
+// The front end's output for input samples logged elsewhere, each named by the time it
+// was taken, with the loads known so far. The run is quiet because kap_m_check reports
+// what it finds at the end of the test. Returns the number of samples not logged here.
+int kap_m_front_end(const int64_t *t, int8_t *i, int8_t *q, uint64_t count) {
+  if (!count) return 0;
+  axi_event *sorted = sorted_axi();
+  M.quiet = 1;
+  free(imf_run(sorted, M.naxi));
+  M.quiet = 0;
+  free(sorted);
+
+  int64_t lo = 0;
+  int64_t hi = M.nsteps;
+  while (lo < hi) {
+    int64_t mid = (lo + hi) / 2;
+    if (M.step_t[mid] < t[0]) {
+      lo = mid + 1;
+    } else {
+      hi = mid;
+    }
+  }
+  int missing = 0;
+  int64_t g = lo;
+  for (uint64_t k = 0; k < count; k++) {
+    while (g < M.nsteps && M.step_t[g] < t[k]) g++;
+    if (g >= M.nsteps || M.step_t[g] != t[k]) {
+      missing++;
+      continue;
+    }
+    i[k] = M.out_i[g];
+    q[k] = M.out_q[g];
+  }
+  return missing;
+}
+
 // Interrupt expectations at IRQ_STATUS reads
 typedef struct {
   int64_t from;
@@ -1087,13 +1836,22 @@ static void check_irq_read(const axi_event *r, const axi_event *sorted, int coun
       EVENT(IRQ_LATCH_LATE, a->t_a, INT64_MAX / 2);
     }
   }
+  for (int k = 0; k < M.nbundles; k++) {
+    const imf_bundle *b = &M.bundles[k];
+    if (b->segment != segment || !b->events) continue;
+    // A bundle that may have been skipped hands its events to a later one
+    int64_t to = b->skip_known ? b->t + imf_margin() : INT64_MAX / 2;
+    if (b->events & 0x3u) EVENT(IRQ_IMF_ENGAGE, b->t, to);
+    if (b->events & 0xCu) EVENT(IRQ_IMF_RELEASE, b->t, to);
+    if (b->events & 0x10u) EVENT(IRQ_IMF_BLANK_LIMIT, b->t, to);
+  }
 #undef EVENT
 
   uint32_t mask = ((1u << IRQ_BITS) - 1u) & ~(1u << IRQ_LOCK_CHANGE) & ~maybe;
   mask |= 0xFFFFFFFFu << IRQ_BITS;
   if ((r->data ^ certain) & mask) {
-    message(1, "IRQ_STATUS read at %lld ps got 0x%03x, expected 0x%03x (bits 0x%03x unchecked)",
-            (long long)r->t_a, r->data, certain, ~mask & 0x7FFu);
+    message(1, "IRQ_STATUS read at %lld ps got 0x%04x, expected 0x%04x (bits 0x%04x unchecked)",
+            (long long)r->t_a, r->data, certain, ~mask & ((1u << IRQ_BITS) - 1u));
   }
 }
 
@@ -1218,10 +1976,7 @@ int kap_m_check(void) {
   M.nlate = 0;
   M.narms = 0;
 
-  axi_event *sorted = (axi_event *)malloc(sizeof(axi_event) * (size_t)(M.naxi ? M.naxi : 1));
-  memcpy(sorted, M.axi, sizeof(axi_event) * (size_t)M.naxi);
-  qsort(sorted, (size_t)M.naxi, sizeof(axi_event), compare_axi);
-  for (int k = 0; k < M.naxi; k++) sorted[k].segment = segment_of(sorted[k].t_a);
+  axi_event *sorted = sorted_axi();
 
   // Register semantics in acceptance order
   uint32_t staging[(REG_COMMIT - REG_STG_FIRST) / 4];
@@ -1230,7 +1985,9 @@ int kap_m_check(void) {
   int current_segment = 0;
   uint32_t count_hi_set[64];
   int count_hi_n = -1;
+  uint32_t imf_regs[IMF_CFG_WORDS];
   memset(staging, 0, sizeof staging);
+  memcpy(imf_regs, imf_reset_value, sizeof imf_regs);
 
   chan_event **events = (chan_event **)calloc((size_t)M.nseg * 64, sizeof(chan_event *));
   int *event_count = (int *)calloc((size_t)M.nseg * 64, sizeof(int));
@@ -1245,6 +2002,7 @@ int kap_m_check(void) {
       irq_enable = 0;
       latch_lo = latch_hi = 0;
       count_hi_n = -1;
+      memcpy(imf_regs, imf_reset_value, sizeof imf_regs);
       current_segment = segment;
     }
     if (e->resp < 0 || in_reset(e->t_a)) continue;
@@ -1253,6 +2011,7 @@ int kap_m_check(void) {
 
     if (e->is_write) {
       int want = ((e->strb & 0xFu) != 0xFu || cls == REG_UNMAPPED) ? KAP_SLVERR : KAP_OKAY;
+      if (want == KAP_OKAY && !imf_value_ok(e->addr, e->data)) want = KAP_SLVERR;
       if (want == KAP_SLVERR || e->addr != REG_COMMIT) {
         if (e->resp != want) {
           message(1, "write of 0x%08x to 0x%04x (strobe 0x%x) at %lld ps got %s, expected %s",
@@ -1263,6 +2022,8 @@ int kap_m_check(void) {
       }
       if (e->addr >= REG_STG_FIRST && e->addr < REG_COMMIT) {
         staging[(e->addr - REG_STG_FIRST) / 4] = e->data & rw_mask(e->addr);
+      } else if (e->addr >= REG_IMF_CTRL && e->addr <= REG_IMF_GAIN) {
+        imf_regs[(e->addr - REG_IMF_CTRL) / 4] = e->data & rw_mask(e->addr);
       } else if (e->addr == REG_IRQ_ENABLE) {
         irq_enable = e->data & rw_mask(e->addr);
       } else if (e->addr == REG_LATCH_T_LO) {
@@ -1317,6 +2078,11 @@ int kap_m_check(void) {
       want = 0;
     } else if (e->addr >= REG_STG_FIRST && e->addr < REG_COMMIT) {
       want = staging[(e->addr - REG_STG_FIRST) / 4];
+    } else if (e->addr >= REG_IMF_CTRL && e->addr <= REG_IMF_GAIN) {
+      want = imf_regs[(e->addr - REG_IMF_CTRL) / 4];
+    } else if (e->addr == REG_IMF_APPLY_STATUS ||
+               (e->addr >= REG_IMF_STAT_WINDOW && e->addr <= REG_IMF_STAT_LAST)) {
+      continue;
     } else if (e->addr == REG_ID) {
       want = KAP_ID_VALUE;
     } else if (e->addr == REG_BUILD) {
@@ -1388,6 +2154,9 @@ int kap_m_check(void) {
     check_global_read(e, lo, hi, count_hi_set, &count_hi_n);
   }
 
+  // The front end's output replaces the packed input before the channels see it
+  imf_check(sorted, M.naxi);
+
   resolve_latches(sorted, M.naxi);
 
   // Records go to their channel in arrival order
@@ -1457,6 +2226,9 @@ int kap_m_check(void) {
   if (unchecked_reads) {
     message(0, "%d reads of channel registers overlapped a commit or latch arm and were not compared",
             unchecked_reads);
+  }
+  if (M.imf_unreported) {
+    message(0, "%s (%d such loads)", M.imf_unreported_text, M.imf_unreported);
   }
   if (M.dropped_messages) message(0, "%d further messages not kept", M.dropped_messages);
 

@@ -53,6 +53,28 @@ void kap_dpi_if_phase(int sat, long long sample, unsigned *chip, unsigned *frac)
   *frac = f;
 }
 
+// Interference in the IF synthesis
+int kap_dpi_if_add_cw(double offset_hz, double jnr_db, double sweep_hz_per_s, double sweep_span_hz) {
+  return kap_if_add_cw(&if_gen, offset_hz, jnr_db, sweep_hz_per_s, sweep_span_hz);
+}
+
+int kap_dpi_if_add_pulses(double offset_hz, double jnr_db, double width_s, double period_s,
+                          double jitter_s) {
+  return kap_if_add_pulses(&if_gen, offset_hz, jnr_db, width_s, period_s, jitter_s);
+}
+
+void kap_dpi_if_cw_enable(int cw, int on) { kap_if_cw_enable(&if_gen, cw, on); }
+void kap_dpi_if_pulses_enable(int train, int on) { kap_if_pulses_enable(&if_gen, train, on); }
+void kap_dpi_if_set_level(double step_db) { kap_if_set_level(&if_gen, step_db); }
+double kap_dpi_if_agc_gain(void) { return kap_if_agc_gain(&if_gen); }
+double kap_dpi_if_cw_hz(int cw) { return kap_if_cw_hz(&if_gen, cw); }
+
+// Whether the last sample drawn was inside a pulse
+int kap_dpi_if_in_pulse(void) { return if_gen.in_pulse; }
+
+long long kap_dpi_if_pulse_count(int train) { return (long long)if_gen.pulse[train].pulses; }
+long long kap_dpi_if_pulse_samples(int train) { return (long long)if_gen.pulse[train].samples; }
+
 // Staging words of a code: 0 mode, 1 poly, 2 init, 3 mask, 4 noise mask
 static unsigned code_word(const kap_code_cfg *cfg, int which) {
   switch (which) {

@@ -86,6 +86,34 @@ typedef struct {
   uint64_t data_seed;
 } kap_if_sat;
 
+// Interference: continuous-wave tones and pulse trains, powers as JNR
+#define KAP_IF_MAX_CW 4
+#define KAP_IF_MAX_PULSES 2
+
+typedef struct {
+  int on;
+  double offset_hz;
+  double sweep_hz_per_s;
+  double sweep_span_hz;
+  double jnr_db;
+  double amplitude;
+  double cycles;
+} kap_if_cw;
+
+typedef struct {
+  int on;
+  double offset_hz;
+  double jnr_db;
+  double amplitude;
+  double width;
+  double period;
+  double jitter;
+  double start;
+  double cycles;
+  uint64_t pulses;
+  uint64_t samples;
+} kap_if_pulse;
+
 typedef struct {
   double sample_rate;
   double if_hz;
@@ -96,6 +124,13 @@ typedef struct {
   kap_if_sat sat[KAP_IF_MAX_SATS];
   const kap_code_table *table[KAP_IF_MAX_SATS];
   uint64_t index;
+  kap_rng jam_rng;
+  int cw_count;
+  kap_if_cw cw[KAP_IF_MAX_CW];
+  int pulse_count;
+  kap_if_pulse pulse[KAP_IF_MAX_PULSES];
+  double level;
+  int in_pulse;
 } kap_ifgen;
 
 void kap_if_init(kap_ifgen *gen, double sample_rate, double if_hz, double sigma,
@@ -110,6 +145,15 @@ double kap_if_code_chips(const kap_ifgen *gen, int sat, double sample);
 void kap_if_code_phase(const kap_ifgen *gen, int sat, uint64_t sample,
                        uint32_t *chip, uint32_t *frac);
 uint32_t kap_if_word(const kap_ifgen *gen, int sat, int which);
+int kap_if_add_cw(kap_ifgen *gen, double offset_hz, double jnr_db, double sweep_hz_per_s,
+                  double sweep_span_hz);
+int kap_if_add_pulses(kap_ifgen *gen, double offset_hz, double jnr_db, double width_s,
+                      double period_s, double jitter_s);
+void kap_if_cw_enable(kap_ifgen *gen, int cw, int on);
+void kap_if_pulses_enable(kap_ifgen *gen, int train, int on);
+void kap_if_set_level(kap_ifgen *gen, double step_db);
+double kap_if_agc_gain(const kap_ifgen *gen);
+double kap_if_cw_hz(const kap_ifgen *gen, int cw);
 
 enum { KAP_WORD_IF = 0, KAP_WORD_DOPP, KAP_WORD_RATE, KAP_WORD_RATIO };
 
@@ -252,12 +296,16 @@ int kap_m_message_count(void);
 const char *kap_m_message(int index);
 int kap_m_expected(int index, uint64_t beat[8]);
 uint64_t kap_m_fed_samples(void);
+// Samples taken but not yet in a packed block: those still in the mitigation front end's
+// pipeline and those of the block being packed
 int kap_m_pack_phase(void);
 uint64_t kap_m_dumps_expected(void);
 int kap_m_write_expect(uint32_t addr, uint32_t data, uint32_t strb);
 int kap_m_era(void);
 uint64_t kap_m_count(void);
 uint32_t kap_m_drops(void);
+// Mitigation front end output for input samples named by the time each was taken
+int kap_m_front_end(const int64_t *t, int8_t *i, int8_t *q, uint64_t count);
 
 #ifdef __cplusplus
 }

@@ -130,6 +130,144 @@ package kap_tb_pkg;
     output int unsigned chip,
     output int unsigned frac
   );
+
+  // Interference in the IF synthesis
+  import "DPI-C" function int kap_dpi_if_add_cw(
+    input real offset_hz,
+    input real jnr_db,
+    input real sweep_hz_per_s,
+    input real sweep_span_hz
+  );
+  import "DPI-C" function int kap_dpi_if_add_pulses(
+    input real offset_hz,
+    input real jnr_db,
+    input real width_s,
+    input real period_s,
+    input real jitter_s
+  );
+  import "DPI-C" function void kap_dpi_if_cw_enable(
+    input int cw,
+    input int on
+  );
+  import "DPI-C" function void kap_dpi_if_pulses_enable(
+    input int train,
+    input int on
+  );
+  import "DPI-C" function void kap_dpi_if_set_level(input real step_db);
+  import "DPI-C" function real kap_dpi_if_agc_gain();
+  import "DPI-C" function real kap_dpi_if_cw_hz(input int cw);
+  import "DPI-C" function int kap_dpi_if_in_pulse();
+  import "DPI-C" function longint kap_dpi_if_pulse_count(input int train);
+  import "DPI-C" function longint kap_dpi_if_pulse_samples(input int train);
+
+  // Output tap of the mitigation front end. The blanker's decision is worked out here
+  // from the samples the block takes, for a fixed threshold, as the specification
+  // gives it: each output sample that it blanks must be (0, 0). Pulse samples that
+  // are not blanked are counted too.
+  bit imf_tap_on;
+  int imf_tap_thr = 256;
+  int imf_tap_w = 8;
+  int imf_tap_n = 4;
+  int imf_tap_pre = 4;
+  int imf_tap_post = 16;
+  longint imf_tap_check_from;
+  bit imf_tap_above[$];
+  bit imf_tap_det[$];
+  bit imf_tap_pulse[$];
+  bit imf_tap_blank[$];
+  bit imf_tap_in_pulse[$];
+  longint imf_tap_outputs;
+  longint imf_tap_blanked;
+  longint imf_tap_blanked_nonzero;
+  longint imf_tap_pulse_outputs;
+  longint imf_tap_pulse_unblanked;
+  localparam int IMF_TAP_AFTER = 32;
+  int imf_tap_after_left;
+  longint imf_tap_after_count;
+  longint imf_tap_after_power;
+  longint imf_tap_clear_count;
+  longint imf_tap_clear_power;
+
+  function automatic void imf_tap_clear();
+    imf_tap_above.delete();
+    imf_tap_det.delete();
+    imf_tap_pulse.delete();
+    imf_tap_blank.delete();
+    imf_tap_in_pulse.delete();
+    imf_tap_outputs = 0;
+    imf_tap_blanked = 0;
+    imf_tap_blanked_nonzero = 0;
+    imf_tap_pulse_outputs = 0;
+    imf_tap_pulse_unblanked = 0;
+    imf_tap_after_left = 0;
+    imf_tap_after_count = 0;
+    imf_tap_after_power = 0;
+    imf_tap_clear_count = 0;
+    imf_tap_clear_power = 0;
+  endfunction
+
+  // One input sample; the decision for the sample PRE steps back is then complete
+  function automatic void imf_tap_input(int i, int q, bit in_pulse);
+    int a = i < 0 ? -i : i;
+    int b = q < 0 ? -q : q;
+    int m = a > b ? 2 * a + b : 2 * b + a;
+    int count = 0;
+    bit det;
+    bit blank = 1'b0;
+    imf_tap_above.push_back(16 * m > imf_tap_thr);
+    if (imf_tap_above.size() > imf_tap_w) void'(imf_tap_above.pop_front());
+    foreach (imf_tap_above[k]) count += imf_tap_above[k];
+    det = count >= imf_tap_n;
+    imf_tap_det.push_back(det);
+    if (imf_tap_det.size() > imf_tap_pre + imf_tap_post + 1) void'(imf_tap_det.pop_front());
+    imf_tap_pulse.push_back(in_pulse);
+    if (imf_tap_pulse.size() <= imf_tap_pre) return;
+    foreach (imf_tap_det[k]) blank |= imf_tap_det[k];
+    imf_tap_blank.push_back(blank);
+    imf_tap_in_pulse.push_back(imf_tap_pulse.pop_front());
+  endfunction
+
+  function automatic void imf_tap_output(logic [3:0] i, logic [3:0] q);
+    bit blank;
+    bit in_pulse;
+    if (!imf_tap_on || imf_tap_blank.size() == 0) return;
+    blank = imf_tap_blank.pop_front();
+    in_pulse = imf_tap_in_pulse.pop_front();
+    imf_tap_outputs++;
+    if (imf_tap_outputs <= imf_tap_check_from) return;
+    if (blank) begin
+      imf_tap_blanked++;
+      if (i != 4'd0 || q != 4'd0) imf_tap_blanked_nonzero++;
+    end
+    if (in_pulse) begin
+      imf_tap_pulse_outputs++;
+      if (!blank) imf_tap_pulse_unblanked++;
+    end
+
+    // Power of the samples right after a blanked span, where the notch comes out of
+    // its coast, and of the other unblanked samples
+    if (blank) begin
+      imf_tap_after_left = IMF_TAP_AFTER;
+    end else begin
+      int power = int'($signed(i)) * int'($signed(i)) + int'($signed(q)) * int'($signed(q));
+      if (imf_tap_after_left > 0) begin
+        imf_tap_after_left--;
+        imf_tap_after_count++;
+        imf_tap_after_power += power;
+      end else begin
+        imf_tap_clear_count++;
+        imf_tap_clear_power += power;
+      end
+    end
+  endfunction
+
+  function automatic real imf_tap_after_mean();
+    return imf_tap_after_count > 0 ? real'(imf_tap_after_power) / real'(imf_tap_after_count) : 0.0;
+  endfunction
+
+  function automatic real imf_tap_clear_mean();
+    return imf_tap_clear_count > 0 ? real'(imf_tap_clear_power) / real'(imf_tap_clear_count) : 0.0;
+  endfunction
   import "DPI-C" function int unsigned kap_dpi_gps_word(
     input int prn,
     input int which

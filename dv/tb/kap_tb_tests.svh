@@ -175,7 +175,7 @@ task automatic test_one_channel();
   host.expect_reg(REG_COMMIT, 0, 32'hFFFF_FFFF, "COMMIT reads 0");
   host.expect_reg(REG_LATCH_ARM, 0, 32'hFFFF_FFFF, "LATCH_ARM reads 0");
   host.write_reg(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
-  host.expect_reg(REG_IRQ_ENABLE, 32'h7FF, 32'hFFFF_FFFF, "IRQ_ENABLE holds eleven bits");
+  host.expect_reg(REG_IRQ_ENABLE, 32'h3FFF, 32'hFFFF_FFFF, "IRQ_ENABLE holds fourteen bits");
   host.write_reg(REG_IRQ_ENABLE, 0);
 
   // A read accepted in the same cycle as a write of that register returns the old value
@@ -353,8 +353,10 @@ task automatic test_sample_overflow();
   quiesce();
   for (int c = 0; c < 8; c++)
     for (int w = 0; w < 5; w++) host.read_reg(latch_res_addr(c, w), value);
+  // The last 19 samples taken are still in the mitigation front end, and the samples
+  // after the last full block are still being packed
   host.read_reg(REG_SAMPLE_COUNT_LO, value);
-  if (value != 32'(samples_accepted))
+  if (value != 32'((samples_accepted - 19) & ~64'd7))
     fail($sformatf("SAMPLE_COUNT 0x%08x, %0d samples offered", value, samples_accepted));
   host.expect_reg(REG_STATUS, 0, 32'hF, "era unchanged by a counted gap");
   finish_test();

@@ -25,16 +25,19 @@ dv/checkers/kap_binds_acq.sv
 dv/checkers/kap_formal_binds_common.sv
 dv/checkers/kap_formal_binds_loop.sv
 dv/checkers/kap_formal_binds_top.sv
+dv/checkers/kap_binds_imf.sv
 dv/checkers/kap_cover_chk.sv
 +incdir+dv/tb
 dv/tb/kap_tb_if.sv
 dv/tb/kap_tb_pkg.sv
+dv/tb/kap_imf_tap.sv
 dv/tb/tb_top.sv
 dv/model/kap_rng.c
 dv/model/kap_code.c
 dv/model/kap_ifgen.c
 dv/model/kap_track.c
 dv/model/kap_loop_model.c
+dv/model/kap_imf_model.c
 dv/model/kap_check.c
 dv/model/kap_dpi.c
 dv/model/kap_acq_model.c

@@ -25,12 +25,16 @@ module tb_top #(
     end
   end
 
-  // Offset so that the two clocks never share an edge
+  // Offset so that the two clocks never share an edge; the sample clock can be
+  // stopped (low)
+  bit sample_clock_stopped = 1'b0;
+
   initial begin
     #777;
     forever begin
       #(sample_half) clk_sample = 1'b1;
       #(sample_half) clk_sample = 1'b0;
+      while (sample_clock_stopped) #(sample_half);
     end
   end
 
@@ -389,6 +393,7 @@ module tb_top #(
   `include "kap_tb_tests.svh"
   `include "tb_loop_tests.svh"
   `include "tb_acq_tests.svh"
+  `include "tb_imf_tests.svh"
 
   // Time limit: a hang is a failure
   initial begin
@@ -414,6 +419,8 @@ module tb_top #(
     hold_resets();
     if (is_loop_test(test_name)) run_loop_test(test_name);
     else if (is_acq_test(test_name)) run_acq_test(test_name);
+    else if (is_imf_test(test_name)) run_imf_test(test_name);
+    else if (is_imf_perf_test(test_name)) run_imf_perf_test(test_name);
     else run_test(test_name);
   end
 
