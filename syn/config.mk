@@ -1,14 +1,14 @@
-# Layout of kap_bbp on ASAP7 from the synthesized netlist
+# Layout of one unit on ASAP7 from its synthesized netlist
 
 export PLATFORM        = asap7
-export DESIGN_NAME     = kap_bbp
-export DESIGN_NICKNAME = kap_bbp
+export DESIGN_NAME    ?= $(error DESIGN_NAME must name the unit's top)
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 KAP_SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 
 # The netlist comes from the project's synthesis run, given on the command line
 export SYNTH_NETLIST_FILES ?= $(error SYNTH_NETLIST_FILES must name the synthesized netlist)
-export SDC_FILE = $(abspath $(KAP_SYN_DIR)kap_bbp.sdc)
+export SDC_FILE = $(abspath $(KAP_SYN_DIR)kap_unit.sdc)
 
 # RAM macros
 KAP_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39 \
@@ -25,25 +25,50 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION = 40
+#
+# Units with macros get a lower utilization, because the pin channels of
+# macro_halos.tcl take room from the cells. The figures leave the cells about
+# 0.55 to 0.75 of what the macros and their halos do not cover.
+KAP_UTILIZATION_kap_corr   = 35
+KAP_UTILIZATION_kap_loop   = 30
+KAP_UTILIZATION_kap_host   = 30
+KAP_UTILIZATION_kap_fft    = 35
+KAP_UTILIZATION_kap_acqfe  = 35
+KAP_UTILIZATION_kap_acqseq = 25
+export CORE_UTILIZATION  = $(or $(KAP_UTILIZATION_$(DESIGN_NAME)),40)
 export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
-export MACRO_PLACE_HALO = 2 2
-export PLACE_DENSITY = 0.55
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.55
 
-# Register file pins on the tracks above. Without this step make pnr stopped
-# with 14,939 violations after four router passes, about 98 % of them at the
-# fakeregfile_128x64 pins. With it, and the default of 64 passes, the route
-# ended with 269, still at those pins on M5 and V4, and the final reports were
-# not reached.
-export POST_MACRO_PLACE_TCL = $(abspath $(KAP_SYN_DIR)macro_pin_tracks.tcl)
+# Macros: 2 um on the sides without pins, and a channel on each pin edge that
+# macro_halos.tcl sizes from that edge's pin count
+export MACRO_PLACE_HALO = 2 2
 
 # Recovery and removal are left out until the resets are buffered
 export PRE_FLOORPLAN_TCL = $(abspath $(KAP_SYN_DIR)data_pins_only.tcl)
-export PRE_MACRO_PLACE_TCL = $(PRE_FLOORPLAN_TCL)
+export PRE_MACRO_PLACE_TCL = $(abspath $(KAP_SYN_DIR)macro_halos.tcl)
 export PRE_IO_PLACEMENT_TCL = $(PRE_FLOORPLAN_TCL)
 export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(PRE_FLOORPLAN_TCL)
 export PRE_GLOBAL_PLACE_TCL = $(PRE_FLOORPLAN_TCL)
+
+# After macro placement: pin edges onto the tracks above, then a check that
+# every pin channel kept its width
+export POST_MACRO_PLACE_TCL = $(abspath $(KAP_SYN_DIR)macro_channels.tcl)
+
+# Hold repair aims 20 ps above zero, because extraction after the route moved
+# hold slack by a few ps against the estimates that repair works on (kap_loop
+# ended at -0.1 ps with no margin). Detailed route runs in two calls, see
+# route_again.tcl.
+#
+# kap_fft keeps the flow's hold margin and one call of 64 passes. So it routed
+# clean with +0.6 ps of hold. With the two settings here the second call
+# stopped at 31 violations on three register file pin columns, which it found
+# hemmed in by wires over the macros.
+ifneq ($(DESIGN_NAME),kap_fft)
+export HOLD_SLACK_MARGIN = 20
+export DETAILED_ROUTE_END_ITERATION = 10
+export POST_DETAIL_ROUTE_TCL = $(abspath $(KAP_SYN_DIR)route_again.tcl)
+endif
 
 # Figures per corner for the layout report
 export POST_FINAL_REPORT_TCL = $(abspath $(KAP_SYN_DIR)corner_report.tcl)

@@ -49,6 +49,19 @@ puts $report "physical_cells $physical"
 puts $report "cell_area [expr {$cell_area / $dbu / $dbu}]"
 puts $report "macro_area [expr {$macro_area / $dbu / $dbu}]"
 
+# Nets with two or more pins and no wire
+set unrouted 0
+foreach net [$block getNets] {
+  if { [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if { $pins >= 2 && [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+puts $report "unrouted_nets $unrouted"
+
 # Utilization: standard cells and macros over the core, fillers and taps left out
 lassign [ord::get_core_area] core_x0 core_y0 core_x1 core_y1
 set core_area [expr {($core_x1 - $core_x0) * ($core_y1 - $core_y0)}]

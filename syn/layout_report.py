@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Sign-off figures of a finished layout run, from its final reports."""
+"""Sign-off figures of the unit layouts, one row per unit, from their final reports."""
 
 import argparse
 import json
@@ -7,7 +7,6 @@ import sys
 from pathlib import Path
 
 PLATFORM = "asap7"
-DESIGN = "kap_bbp"
 VARIANT = "base"
 
 CORNER_KEYS = [
@@ -24,8 +23,11 @@ CORNER_KEYS = [
     "physical_cells",
     "cell_area",
     "macro_area",
+    "unrouted_nets",
     "utilization",
 ]
+BOX_KEYS = ("die_area", "core_area")
+COUNT_KEYS = ("standard_cells", "macros", "physical_cells", "unrouted_nets")
 
 DRC_KEY = "detailedroute__route__drc_errors"
 
@@ -44,13 +46,17 @@ def read_corners(path):
         words = line.split()
         if words[0] not in CORNER_KEYS:
             raise ReportError(f"{path}:{number}: unexpected line: {line}")
+        if words[0] in figures:
+            raise ReportError(f"{path}:{number}: second line for {words[0]}")
         try:
             values = [float(word) for word in words[1:]]
         except ValueError:
             raise ReportError(f"{path}:{number}: not a number: {line}") from None
-        expected = 4 if words[0] in ("die_area", "core_area") else 1
+        expected = 4 if words[0] in BOX_KEYS else 1
         if len(values) != expected:
             raise ReportError(f"{path}:{number}: expected {expected} values: {line}")
+        if words[0] in COUNT_KEYS and not values[0].is_integer():
+            raise ReportError(f"{path}:{number}: not a count: {line}")
         figures[words[0]] = values if expected > 1 else values[0]
     missing = [key for key in CORNER_KEYS if key not in figures]
     if missing:
@@ -73,58 +79,118 @@ def read_drc_count(path):
     return value
 
 
-def outline(box):
-    x0, y0, x1, y1 = box
-    return f"{x1 - x0:.2f} x {y1 - y0:.2f} um ({(x1 - x0) * (y1 - y0):.1f} um2)"
-
-
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("work", type=Path, help="the flow's work folder (WORK_HOME)")
-    arguments = parser.parse_args()
-
-    reports = arguments.work / "reports" / PLATFORM / DESIGN / VARIANT
-    logs = arguments.work / "logs" / PLATFORM / DESIGN / VARIANT
+def read_unit(work, unit):
+    """Router DRC count and final figures of one unit; the count alone if the
+    final reports are missing, with the error that fails the unit."""
+    reports = work / unit / "reports" / PLATFORM / unit / VARIANT
+    logs = work / unit / "logs" / PLATFORM / unit / VARIANT
+    corners = reports / "6_corners.rpt"
+    route = logs / "5_2_route.json"
+    drc = read_drc_count(route)
     try:
-        figures = read_corners(reports / "6_corners.rpt")
-        drc_count = read_drc_count(logs / "5_2_route.json")
+        figures = read_corners(corners)
+        # A report left from an earlier run would hide a route that stopped
+        if corners.stat().st_mtime < route.stat().st_mtime:
+            raise ReportError(f"{corners} is older than {route}")
     except ReportError as error:
-        print(f"layout_report: {error}", file=sys.stderr)
-        return 1
+        return {"drc": drc}, error
+    figures["drc"] = drc
+    return figures, None
 
-    rows = [
-        ("Setup WNS at WC", f"{figures['setup_wns_WC']:.1f} ps"),
-        ("Setup TNS at WC", f"{figures['setup_tns_WC']:.1f} ps"),
-        ("Hold WNS at BC", f"{figures['hold_wns_BC']:.1f} ps"),
-        ("Hold TNS at BC", f"{figures['hold_tns_BC']:.1f} ps"),
-        ("Setup WNS at BC", f"{figures['setup_wns_BC']:.1f} ps"),
-        ("Hold WNS at WC", f"{figures['hold_wns_WC']:.1f} ps"),
-        ("Die", outline(figures["die_area"])),
-        ("Core", outline(figures["core_area"])),
-        ("Utilization", f"{figures['utilization']:.1f} %"),
-        ("Standard cells", f"{int(figures['standard_cells'])}"),
-        ("Macros", f"{int(figures['macros'])}"),
-        ("Fillers and taps", f"{int(figures['physical_cells'])}"),
-        ("Routing DRC violations", f"{drc_count}"),
-    ]
-    width = max(len(name) for name, _ in rows)
-    for name, value in rows:
-        print(f"{name:<{width}}  {value}")
 
-    # Targets: clean route, setup met at WC and hold met at BC
+def misses(figures):
     missed = []
-    if drc_count != 0:
-        missed.append(f"{drc_count} routing DRC violations")
+    if figures["drc"] != 0:
+        missed.append(f"{figures['drc']} router DRC violations")
+    if figures["unrouted_nets"] != 0:
+        missed.append(f"{int(figures['unrouted_nets'])} unrouted nets")
     if figures["setup_wns_WC"] < 0:
         missed.append("setup at WC")
     if figures["hold_wns_BC"] < 0:
         missed.append("hold at BC")
-    if missed:
-        print("Layout targets missed: " + ", ".join(missed))
+    return missed
+
+
+def row(unit, figures):
+    x0, y0, x1, y1 = figures["die_area"]
+    return [
+        unit,
+        f"{figures['setup_wns_WC']:.1f}",
+        f"{figures['setup_tns_WC']:.1f}",
+        f"{figures['hold_wns_BC']:.1f}",
+        f"{x1 - x0:.1f} x {y1 - y0:.1f}",
+        f"{figures['cell_area'] + figures['macro_area']:.0f}",
+        f"{figures['utilization']:.1f}",
+        f"{int(figures['standard_cells'])}",
+        f"{int(figures['macros'])}",
+        f"{figures['drc']}",
+        f"{int(figures['unrouted_nets'])}",
+    ]
+
+
+HEADER = [
+    "unit",
+    "setup WNS WC (ps)",
+    "setup TNS WC (ps)",
+    "hold WNS BC (ps)",
+    "die (um)",
+    "cell+macro area (um2)",
+    "util (%)",
+    "instances",
+    "macros",
+    "DRC",
+    "unrouted",
+]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("work", type=Path, help="folder that holds one flow work folder per unit")
+    parser.add_argument("units", nargs="+", help="unit tops, each laid out in WORK/UNIT")
+    arguments = parser.parse_args()
+
+    rows = [HEADER]
+    failures = []
+    drc_column = HEADER.index("DRC")
+    for unit in arguments.units:
+        try:
+            figures, error = read_unit(arguments.work, unit)
+        except ReportError as error:
+            failures.append(f"{unit}: {error}")
+            rows.append([unit] + ["-"] * (len(HEADER) - 1))
+            continue
+        if error is not None:
+            failures.append(f"{unit}: {figures['drc']} router DRC violations, {error}")
+            line = [unit] + ["-"] * (len(HEADER) - 1)
+            line[drc_column] = f"{figures['drc']}"
+            rows.append(line)
+            continue
+        rows.append(row(unit, figures))
+        missed = misses(figures)
+        if missed:
+            failures.append(f"{unit}: missed " + ", ".join(missed))
+
+    widths = [max(len(line[column]) for line in rows) for column in range(len(HEADER))]
+    for line in rows:
+        print("  ".join(cell.rjust(width) if column else cell.ljust(width)
+                        for column, (cell, width) in enumerate(zip(line, widths))))
+    print()
+    print("Instances are standard cells without fillers, taps and decaps; utilization is")
+    print("standard cells and macros over the core.")
+    if failures:
+        print("Layout targets missed:")
+        for failure in failures:
+            print(f"  {failure}")
         return 1
-    print("Layout targets met")
+    print(f"Layout targets met by all {len(arguments.units)} units")
     return 0
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    try:
+        sys.exit(main())
+    except SystemExit:
+        raise
+    except BaseException as error:
+        print(f"layout_report: {type(error).__name__}: {error}", file=sys.stderr)
+        sys.exit(1)
