@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Prove one synthesized unit equal to its RTL with eqcheck."""
+"""Prove one synthesized or routed unit equal to its RTL with eqcheck."""
 
 import argparse
 import glob
@@ -76,6 +76,9 @@ def main():
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--reset", default="", help="reset inputs held at the start, as NAME=VALUE, space separated")
     parser.add_argument("--reset-cycles", type=int, default=8, help="ticks for which the reset is held")
+    parser.add_argument("--netlist", default="",
+                        help="routed netlist to prove instead of the synthesized one; "
+                             "the synthesis still runs for its stages, the hints")
     arguments = parser.parse_args()
 
     work = Path(arguments.work).resolve()
@@ -89,7 +92,8 @@ def main():
     started = time.monotonic()
 
     def finish(verdict, detail):
-        line = f"{top}: {verdict} ({detail}), {time.monotonic() - started:.0f} s"
+        name = f"{top} routed" if arguments.netlist else top
+        line = f"{name}: {verdict} ({detail}), {time.monotonic() - started:.0f} s"
         result_path.write_text(line + "\n")
         print(line)
         return 0 if verdict == "equivalent" else 1
@@ -103,6 +107,15 @@ def main():
         return finish("not run", f"synthesis failed, see {work / 'synth.log'}")
     if "SDC-002" in (work / "synth.log").read_text():
         return finish("not run", "a constraint was not applied (SDC-002)")
+
+    # Candidate: the synthesized netlist, or a routed one of the same RTL
+    candidate = f"{top}.v"
+    if arguments.netlist:
+        routed = Path(arguments.netlist)
+        if not routed.is_file():
+            return finish("not run", f"{routed} is missing")
+        candidate = "routed.v"
+        shutil.copyfile(routed, inputs / candidate)
 
     # Reference
     libraries = cell_libraries()
@@ -123,13 +136,13 @@ def main():
         return finish("not run", "reference findings " + ", ".join(refused))
 
     # Job
-    clocks = top_clocks(inputs / f"{top}.v", top)
+    clocks = top_clocks(inputs / candidate, top)
     if not clocks:
         return finish("not run", "no clock port found")
     job = [
         "input_paths:",
         f"  - ['in/ref.v', 'in/ref.v.boxes']",
-        f"  - ['in/{top}.v', 'in/ref.v.boxes']",
+        f"  - ['in/{candidate}', 'in/ref.v.boxes']",
         f"verilog_design1_top: '{top}'",
         f"verilog_design2_top: '{top}'",
         f"liberty_files: {yaml_list(libraries)}",

@@ -65,48 +65,74 @@ endef
 # Compile without running, for the mutant build check
 SIM_COMPILE_ONLY ?= --lint-only
 
-# Layout: the stock OpenROAD-flow-scripts flow with laypnr as its OpenROAD, started
-# from the synthesized netlist. The flow's own synthesis is held back with -o, so the
-# netlist and constraints are copied in as its results instead.
+# Layout: each unit of PNR_UNITS as its own top through the stock OpenROAD-flow-scripts
+# flow, with laypnr as its OpenROAD, from the unit's netlist of make synth. The flow's
+# own synthesis is held back with -o, so the netlist and constraints are copied in as
+# its results instead. PNR_JOBS units run at once, each with PNR_CORES threads.
 PNR_EXE     ?= $(shell command -v laypnr)
-PNR_CORES   ?= 4
+PNR_CORES   ?= 3
+PNR_JOBS    ?= 1
 PNR_DIR     ?= $(BUILD)/pnr
 PNR_TARGET  ?= finish
-PNR_NETLIST ?= $(SYNTH_DIR)/kap_bbp.v
-PNR_RESULTS  = $(abspath $(PNR_DIR))/results/asap7/kap_bbp/base
+PNR_UNITS   ?= $(foreach unit,$(SYNTH_UNITS),$(call unit_top,$(unit)))
+# A change in any of these starts a unit again from the floorplan
+PNR_SETTINGS = syn/config.mk syn/kap_unit.sdc syn/data_pins_only.tcl syn/macro_halos.tcl \
+	  syn/macro_channels.tcl syn/macro_pin_tracks.tcl syn/route_again.tcl
 
-define pnr_recipe
+pnr_entry   = $(filter %:$(1),$(SYNTH_UNITS))
+pnr_work    = $(abspath $(PNR_DIR))/$(1)
+pnr_results = $(call pnr_work,$(1))/results/asap7/$(1)/base
+
+define pnr_unit
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(PNR_EXE)" || { echo "pnr: laypnr is not on PATH"; exit 1; }
-	@test -s $(PNR_NETLIST) || { echo "pnr: $(PNR_NETLIST) is missing, run make synth first"; exit 1; }
-	mkdir -p $(PNR_RESULTS)
-	if ! cmp -s $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v || \
-	   ! cmp -s syn/kap_bbp.sdc $(PNR_RESULTS)/1_2_yosys.sdc || \
-	   ! cmp -s syn/config.mk $(PNR_RESULTS)/config.mk; then \
-	  rm -rf $(abspath $(PNR_DIR))/results $(abspath $(PNR_DIR))/logs \
-	    $(abspath $(PNR_DIR))/reports $(abspath $(PNR_DIR))/objects; \
-	  mkdir -p $(PNR_RESULTS); \
-	  cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v; \
-	  cp syn/kap_bbp.sdc $(PNR_RESULTS)/1_2_yosys.sdc; \
-	  cp syn/config.mk $(PNR_RESULTS)/config.mk; \
+	@test -n "$(call pnr_entry,$(1))" || { echo "pnr: $(1) is not in SYNTH_UNITS"; exit 1; }
+	@test -s $(SYNTH_DIR)/$(1).v || { echo "pnr: $(SYNTH_DIR)/$(1).v is missing, run make synth first"; exit 1; }
+	mkdir -p $(call pnr_work,$(1))
+	cat $(PNR_SETTINGS) > $(call pnr_work,$(1))/settings.txt
+	if ! cmp -s $(SYNTH_DIR)/$(1).v $(call pnr_results,$(1))/1_2_yosys.v || \
+	   ! cmp -s $(call pnr_work,$(1))/settings.txt $(call pnr_results,$(1))/settings.txt; then \
+	  rm -rf $(addprefix $(call pnr_work,$(1))/,results logs reports objects); \
+	  mkdir -p $(call pnr_results,$(1)); \
+	  cp $(SYNTH_DIR)/$(1).v $(call pnr_results,$(1))/1_2_yosys.v; \
+	  cp syn/kap_unit.sdc $(call pnr_results,$(1))/1_2_yosys.sdc; \
+	  cp $(call pnr_work,$(1))/settings.txt $(call pnr_results,$(1))/settings.txt; \
 	fi
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-	  WORK_HOME=$(abspath $(PNR_DIR)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
-	  SYNTH_NETLIST_FILES=$(PNR_RESULTS)/1_2_yosys.v \
-	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
-	  $(PNR_TARGET) > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
-	status=0; $(PYTHON) syn/layout_report.py $(abspath $(PNR_DIR)) > $(PNR_DIR)/report.txt || status=1; \
+	$(MAKE) -S -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(1) \
+	  WORK_HOME=$(call pnr_work,$(1)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	  SYNTH_NETLIST_FILES=$(call pnr_results,$(1))/1_2_yosys.v \
+	  -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc \
+	  $(PNR_TARGET) > $(call pnr_work,$(1))/flow.log 2>&1 || \
+	  { echo "pnr $(1): the flow stopped, see $(call pnr_work,$(1))/flow.log"; \
+	    tail -30 $(call pnr_work,$(1))/flow.log; exit 1; }
+endef
+
+# One unit's layout, for make pnr and on its own (make pnr-unit-kap_fft)
+pnr-unit-%:
+	$(call pnr_unit,$*)
+
+# Every unit is laid out, even after a failure, and the report then fails on it
+define pnr_recipe
+	mkdir -p $(PNR_DIR)
+	status=0; \
+	  $(MAKE) -j$(PNR_JOBS) -k $(addprefix pnr-unit-,$(PNR_UNITS)) || status=1; \
+	  $(PYTHON) syn/layout_report.py $(PNR_DIR) $(PNR_UNITS) > $(PNR_DIR)/report.txt || status=1; \
 	  cat $(PNR_DIR)/report.txt; exit $$status
 endef
 
 # Equivalence: every unit, then the full block, synthesized again with its inner stages
-# and proved against a reference of its RTL, one eqcheck job each. Macros are compared
-# at their pins. A run passes on exit 0 only.
+# and proved against a reference of its RTL, one eqcheck job each. Then the routed
+# netlist of each unit of PNR_UNITS (6_final.v, written from the final database) is
+# proved against the same reference, with the stages of that synthesis as hints.
+# Macros are compared at their pins. A run passes on exit 0 only. EQ_UNITS, EQ_BLOCK
+# and EQ_ROUTED at 0 leave out the synthesized units, the block or the routed units.
 EQ_DIR          ?= $(BUILD)/eqcheck
 EQ_BUDGET       ?= 1800
 EQ_BLOCK_BUDGET ?= 2400
 EQ_THREADS      ?= 2
+EQ_UNITS        ?= 1
 EQ_BLOCK        ?= 1
+EQ_ROUTED       ?= 1
 # Without a named reset the block's registers found no relation in the budget
 EQ_BLOCK_RESET  ?= rst_core_n=0 rst_sample_n=0
 
@@ -115,6 +141,10 @@ unit_lists = rtl/common/kap_common_macros.f $(UNIT_LISTS_$(call unit_folder,$(1)
 eq_unit = $(PYTHON) tools/eqcheck_unit.py --work $(EQ_DIR)/$(call unit_top,$(1)) \
 	  --top $(call unit_top,$(1)) --sdc syn/kap_unit.sdc --lists '$(strip $(call unit_lists,$(1)))' \
 	  --budget $(EQ_BUDGET) --threads $(EQ_THREADS) || status=1;
+eq_routed = $(PYTHON) tools/eqcheck_unit.py --work $(EQ_DIR)/$(1)_routed \
+	  --top $(1) --sdc syn/kap_unit.sdc --lists '$(strip $(call unit_lists,$(call pnr_entry,$(1))))' \
+	  --netlist $(call pnr_results,$(1))/6_final.v \
+	  --budget $(EQ_BUDGET) --threads $(EQ_THREADS) || status=1;
 eq_block = $(PYTHON) tools/eqcheck_unit.py --work $(EQ_DIR)/kap_bbp --top kap_bbp \
 	  --sdc syn/kap_bbp.sdc --lists '$(SYNTH_LISTS)' --keep '$(SYNTH_KEEP)' \
 	  --reset '$(EQ_BLOCK_RESET)' --budget $(EQ_BLOCK_BUDGET) --threads $(EQ_THREADS) || status=1;
@@ -122,11 +152,14 @@ eq_block = $(PYTHON) tools/eqcheck_unit.py --work $(EQ_DIR)/kap_bbp --top kap_bb
 define eqcheck_recipe
 	mkdir -p $(EQ_DIR)
 	status=0; \
-	  $(foreach unit,$(SYNTH_UNITS),$(call eq_unit,$(unit))) \
+	  $(if $(filter 1,$(EQ_UNITS)),$(foreach unit,$(SYNTH_UNITS),$(call eq_unit,$(unit)))) \
 	  $(if $(filter 1,$(EQ_BLOCK)),$(eq_block)) \
-	  cat $(foreach unit,$(SYNTH_UNITS),$(EQ_DIR)/$(call unit_top,$(unit))/result.txt) \
-	    $(if $(filter 1,$(EQ_BLOCK)),$(EQ_DIR)/kap_bbp/result.txt) > $(EQ_DIR)/report.txt; \
-	  exit $$status
+	  $(if $(filter 1,$(EQ_ROUTED)),$(foreach unit,$(PNR_UNITS),$(call eq_routed,$(unit)))) \
+	  cat $(if $(filter 1,$(EQ_UNITS)),$(foreach unit,$(SYNTH_UNITS),$(EQ_DIR)/$(call unit_top,$(unit))/result.txt)) \
+	    $(if $(filter 1,$(EQ_BLOCK)),$(EQ_DIR)/kap_bbp/result.txt) \
+	    $(if $(filter 1,$(EQ_ROUTED)),$(foreach unit,$(PNR_UNITS),$(EQ_DIR)/$(unit)_routed/result.txt)) \
+	    > $(EQ_DIR)/report.txt; \
+	  cat $(EQ_DIR)/report.txt; exit $$status
 endef
 
 # Gate-level simulation with the platform's cell models, timing checks off. The
