@@ -642,6 +642,8 @@ module tb_imf;
         start_q = int'($floor(16384.0 * $sin(2.0 * Pi * cw_freq + offset) + 0.5));
         start_re = real'(start_i) / 16384.0;
         start_im = real'(start_q) / 16384.0;
+        $display("tb_imf %s: start zero (%0d, %0d), %s the unit circle", label, start_i, start_q,
+                 start_i * start_i + start_q * start_q > 2 ** 28 ? "outside" : "on or inside");
 
         // Stage off first, so that the corner starts from its Z register
         regs_reset();
