@@ -5,14 +5,19 @@ GPS L1 C/A or GLONASS L1 channels from a stream of 4-bit I/Q samples and searche
 signals with a 2,048-point FFT acquisition engine while every channel keeps running.
 Firmware configures it over AXI4-Lite and receives measurements on a 64-bit AXI4-Stream.
 
-This is release 1.0, and the BUILD register reads version 0x0100. The figures below were
-re-run for it from a clean clone, except the coverage figures, and the known issues at
-the end list what is unmet or unfinished.
+The BUILD register reads version 0x0101 (1.1). Version 1.1 adds the interference
+mitigation front end to release 1.0, which was marked before the block was laid out unit
+by unit. Neither stands as a release yet, because `make pnr` does not pass: one unit of
+nine, kap_acqseq, misses its layout target (see the known issues). The figures below
+name the make target that measured them, and the known issues at the end list what is
+unmet or unfinished.
 
 ```
  clk_sample domain          |  clk_core domain (400 MHz)
                             |
- sample_i/q --> kap_sp: capture, pack 8, async FIFO --> block bus --+--> kap_corr (64 slots/block, 8 lanes)
+ sample_i/q --> kap_sp: capture --> kap_imf: blanker, 2 notches, requantizer
+                            |       |
+                            |    kap_sp: pack 8, async FIFO --> block bus --+--> kap_corr (64 slots/block, 8 lanes)
                             |                                      |      |  ^ shadow slots, loop updates
                             |                                      |      v  |
                             |                                      |   kap_loop: scheduler, dump queue, DLL/PLL/FLL,
@@ -46,6 +51,13 @@ the end list what is unmet or unfinished.
   codes by 29 Doppler bins with non-coherent sums, a peak-to-second-peak ratio test, a
   code-stripped 256-point fine-frequency stage, a 4-entry request queue with ABORT and a
   32-entry result queue. A result can start a channel through hardware handoff.
+- Interference mitigation between capture and packing, at a constant latency of 19
+  samples in every mode: a pulse blanker with a fixed or adaptive threshold and blanking
+  before and after each pulse, two cascaded complex adaptive notch stages (off,
+  monitor, auto with engage and release hysteresis, forced) that coast over blanked
+  samples, and a requantizer back to 4 bits with fixed or automatic gain. Its settings
+  cross to the sample clock as one applied set, and a status bundle comes back at the
+  end of each window, with interrupts for engage, release and the blanking limit.
 - Build options `HAS_GLONASS` and `HAS_FINE_FREQ`; three shipped builds.
 
 The interface specification is `doc/interface.rst`, the architecture is explained in
@@ -55,23 +67,30 @@ tests that cover them. Software sees the registers through `sw/kap_regs.h`.
 ## Using it
 
 ```
-make lint          # Verilator -Wall and slang on the three builds
+make lint          # Verilator -Wall and slang on the three builds, alone and with the checkers
 make test          # unit and top-level tests on the simulator, a few runs under Verilator
 make elab          # synthesis reads the design: no latch, loop, undriven or multiply driven net
-make formal        # proofs of the FIFOs and the commit scheduler's pending-flag protocol
+make formal        # proofs of the FIFOs, the commit scheduler and the mitigation crossings
 make mutants       # deliberate one-line faults on copies, and one fault per bound checker
 make coverage      # every unit and top-level run under Verilator, line, branch and cover points
 make synth         # ASAP7 synthesis at the slow corner, full block and every unit alone
 make synth-builds  # the same for the two reduced builds
-make pnr           # place and route of the full block under the stock ASAP7 flow
-make eqcheck       # equivalence of each synthesized unit to its RTL
+make pnr           # place and route of each unit alone under the stock ASAP7 flow
+make eqcheck       # equivalence of each synthesized and each routed unit to its RTL
 make gate-sim      # the synthesized netlist in the simulator from an unknown state
 ```
 
 `make test` is the test command. CI (`.ci/run`) runs `make lint`, `make test`, `make elab`,
 `make formal` and `make mutants` on a clean clone. It does not run `make coverage`,
 `make synth`, `make synth-builds`, `make pnr`, `make eqcheck` or `make gate-sim`, each of
-which takes longer than a CI run allows or needs the layout platform. The commands of the
+which takes longer than a CI run allows or needs the layout platform. The full block is
+far past 40,000 cells, so it is synthesized and timed whole (`make synth`) but laid out
+unit by unit: `make pnr` takes each of the nine units as its own top, from one
+configuration (`syn/config.mk`) and one unit SDC (`syn/kap_unit.sdc`), at full size,
+because none of them has a parameter that shrinks it without changing its structure.
+`make coverage` runs shorter variants of five closed-loop runs, listed with their reasons
+in `dv/tests/cases/verilator.list`, which keep their full length on the simulator. The
+commands of the
 simulator, synthesis, the router and the equivalence checker are kept in `tools/` (see
 `tools/README.rst`).
 
@@ -86,8 +105,8 @@ unless the row says otherwise.
 |---|---|---|---|
 | 64 channels at 32 MSPS, 400 MHz core | SAMPLE_DROPS 0, every record bit-exact to the model | no dropped samples | `make test` (all_channels_32msps) |
 | correlator pass | 64 cycles per block at 64 channels | 72 of 100 cycles | `make test` (corr_unit checker) |
-| reconfiguration landing, 8 channels at 16 MSPS | latest 9,285 samples after the response in a 10,000-sample epoch; 132 records of other channels identical | one epoch, zero disturbance | `make test` (reconfig_zero_disturbance) |
-| reconfiguration landing, 64 channels in closed loop at 32 MSPS | latest 31,644 samples after the response in a 32,000-sample epoch; 1,979 records of the 60 other channels identical | one epoch, zero disturbance | `make test` (reconfig_zero_disturbance_32msps) |
+| reconfiguration landing, 8 channels at 10 MSPS | latest 9,285 samples after the response in a 10,000-sample epoch; 132 records of other channels identical | one epoch, zero disturbance | `make test` (reconfig_zero_disturbance) |
+| reconfiguration landing, 64 channels in closed loop at 32 MSPS | latest 31,642 samples after the response in a 32,000-sample epoch; 1,979 records of the 60 other channels identical | one epoch, zero disturbance | `make test` (reconfig_zero_disturbance_32msps) |
 | commit response | at most 216 cycles | 256 cycles | `make test` (loop_unit) |
 | loop processor | records at most 217 cycles apart (214.0 on average) with 64 channels dumping in one pass | 300 cycles per dump | `make test` (loop_budget_64) |
 | closed loop, GPS at 10 MSPS and 45 dB-Hz, handoff 198 Hz and 0.47 chip off | carrier lock at dump 448, bit sync at dump 760, 4 navigation bits right, C/N0 44.39 dB-Hz | lock, bit sync, C/N0 within 1 dB | `make test` (gps_pull_in_45dbhz) |
@@ -95,71 +114,98 @@ unless the row says otherwise.
 | retune of two locked GPS channels at 10 MSPS | 3 retunes, lock and bit sync kept, 5 navigation bits per channel, none wrong | lock, bit sync and bits continuous | `make test` (gps_retune_locked) |
 | closed loop, GPS at 10 MSPS and 42 dB-Hz from a bin edge, handoff 248 Hz and 0.32 chip off, wide FLL then the typical set | carrier lock at dump 192, typical set from dump 226, bit sync at dump 420, 4 navigation bits right, C/N0 42.10 dB-Hz | lock, bit sync, C/N0 within 1 dB | `make test` (gps_pull_in_bin_edge_wide) |
 | closed loop, GLONASS at 10 MSPS and 45 dB-Hz, handoff 97 Hz off | carrier lock at dump 288, bit sync at dump 520, 4 navigation bits right, C/N0 44.54 dB-Hz | lock, bit sync, C/N0 within 1 dB | `make test` (glonass_pull_in_10msps) |
-| handoff from an acquisition result | 0.112 chip off at the start, code lock at dump 32, carrier lock at dump 64 | lock after handoff | `make test` (acq_handoff) |
-| cold search, 32 codes x 29 bins x 4 ms | 7,783,786 cycles from the request with the ring valid; capture 4,000,000 cycles beside it | 9,000,000 cycles | `make test` (acq_cold_search) |
-| detection at 42 dB-Hz, 64 trials at 16 MSPS with random code phase, code Doppler and carrier Doppler, default search (29 bins of 500 Hz, 4 ms, threshold 0x1CD) | 61 of 64 detected (0.953), judged on the reported Doppler with the code phase within one chip (56 of 64 also have their best bin within 300 Hz); fine frequency within 50 Hz in 61 of 64 (worst 20.5 Hz) | 0.9 and 90 % | `make test` (acq_detection_42dbhz, epidote) |
-| detection spot checks, 16 trials each, same settings | 16 of 16 at 10 MSPS (worst fine error 18.5 Hz), 15 of 16 at 32 MSPS (worst 10.9 Hz) | 0.9 and 90 % | `make test` (acq_detection_42dbhz, spinel and zircon) |
-| noise-only trials, 16 MSPS, same settings | 1 of 64 declared present | at most 2 of 64 | `make test` (acq_false_alarm) |
+| handoff from an acquisition result, GLONASS at 10 MSPS | 0.112 chip off at the start, code lock at dump 32, carrier lock at dump 32 | lock after handoff | `make test` (acq_handoff) |
+| cold search, 32 codes x 29 bins x 4 ms | 7,783,886 cycles from the request with the ring valid; capture 4,000,000 cycles beside it | 9,000,000 cycles | `make test` (acq_cold_search) |
+| detection at 42 dB-Hz, 64 trials at 16 MSPS with PRN, code phase, code Doppler and carrier Doppler drawn from the model's generator, default search (29 bins of 500 Hz, 4 ms, threshold 0x1CD) | 60 of 64 detected (0.938), judged on the reported Doppler with the code phase within one chip (59 of 64 also have their best bin within 300 Hz); fine frequency within 50 Hz in 60 of 64 (worst 13.4 Hz) | 0.9 and 90 % | `make test` (acq_detection_42dbhz, epidote) |
+| detection spot checks, 16 trials each, same settings | 16 of 16 at 10 MSPS (worst fine error 10.9 Hz), 15 of 16 at 32 MSPS (worst 11.7 Hz) | 0.9 and 90 % | `make test` (acq_detection_42dbhz, spinel and zircon) |
+| noise-only trials, 16 MSPS, same settings | 0 of 64 declared present | at most 2 of 64 | `make test` (acq_false_alarm) |
 | data-bit flip inside the fine window | fine error -8.12 Hz, the model's figure | within one 15.625 Hz step | `make test` (acq_bitflip_fine) |
-| ABORT | ACQ_DONE 7 cycles after an abort in a ring wait, 9 and 3,549 cycles in a wait for result-queue room, 6,020 cycles in mid-search | 10 cycles with no frame in the engines, 10,000 in every case | `make test` (acq_abort_ring_wait, acq_abort_waiting, acq_abort_queued) |
+| ABORT | ACQ_DONE 7 cycles after an abort in a ring wait, 9 and 3,552 cycles in a wait for result-queue room, 6,060 cycles in mid-search | 10 cycles with no frame in the engines, 10,000 in every case | `make test` (acq_abort_ring_wait, acq_abort_waiting, acq_abort_queued) |
 | FFT against floating point | lowest SQNR 80.4 dB, both sizes and directions | 50 dB | `make test` (fft_unit) |
-| synthesis, full block, ASAP7 slow corner | 233,983 cells (176 RAM macros), 91,303 um2; clk_core worst slack +23.5 ps in the netlist timing (the loop's DLL divider input), met by 43 ps in the layout estimate; clk_sample +644 ps against the 2,500 ps bound of the FIFO crossing | 400 MHz core, 32 MHz sample | `make synth` |
-| synthesis, every unit alone | clk_core worst slack: kap_sp +0.5 ps, kap_cgen +320.4, kap_corr +358.1, kap_loop +7.9, kap_host +64.4, kap_fft +394.1, kap_acqfe +126.7, kap_acqseq +99.9 | slack >= 0 | `make synth` |
-| synthesis, reduced builds | clk_core +8.1 ps without GLONASS (met by 144 ps in the layout estimate), +75.1 ps without the fine stage | slack >= 0 | `make synth-builds` |
-| layout, full block at 400 MHz, ASAP7 | 40 % utilization, the 233,983-cell netlist of `make synth` with 176 macros, detailed route complete with 202 router violations (269 and 14,939 in the two earlier attempts); after global route worst setup +359.5 ps at WC and hold +4.0 ps at BC; no final reports (see known issues) | 0 violations, setup >= 0 at WC, hold >= 0 at BC | `make pnr` |
-| equivalence of the synthesized netlists to the RTL | all eight units equivalent (exit 0), the full block equivalent from its named resets (exit 0, 588 s) | every unit | `make eqcheck` |
-| synthesized netlist from an unknown state | every control output known for 400 core cycles after reset, and a copy with irq cut off fails the check; start_across_sample_reset on a 4-channel netlist passes with 5 records bit-exact to the model | all known, records bit-exact | `make gate-sim` |
-| line and branch coverage of the RTL | 99.5 % of lines and 98.3 % of branches over the block; every unit at 98.9 % of lines and 96.2 % of branches or more; all 23 requirement cover points and every checker cover point of that tree hit, but one that cannot be reached; 74 of 80 runs, on the tree before the release (see known issues) | 90 % per unit, every cover point hit | `make coverage` |
-| Verilator build of a top-level coverage model | 229 s at 4 channels, 231 s at 8 and 274 s at 64, one compile job each, at a load of about 10 on 8 cores | about 5 minutes | `make coverage` (its builds) |
-| mutants | 42 deliberate test bugs: 37 killed, 4 proved equivalent by eqy (each proof fails on its control fault), 1 waived; 32 of 32 checker faults fire their checker | every row killed or proved, at most 2 waived | `make mutants` |
+| mitigation latency and reset state | output equal to the input 19 samples later, bit for bit, nothing emitted while the pipeline fills | constant `IMF_LATENCY` in every mode | `make test` (imf_passthrough) |
+| mitigation against its model | every output sample and status bundle of 23 unit runs equal to the model (every mode, blanker fixed and adaptive, extremes of M and MU, applies during transfers, resets, stopped sample clock, 48 skipped windows) | bit-exact | `make test` (imf_ unit runs) |
+| one CW at 15 dB JNR, 8 GPS channels at 45 dB-Hz, 16 MSPS | stage 1 engaged, zero 2.2 Hz from the jammer; C/N0 44.23 dB-Hz jammer-free, 42.17 with the notch (2.06 dB loss, 2.1 dB for an ideal notch after the ADC); mitigation off 11.68 dB-Hz, 1 of 8 channels in carrier lock | zero within 2 kHz, loss within 3 dB | `make test` (imf_cw_15db) |
+| two CWs at 12 dB JNR each | both stages engaged, each on its own jammer, 46.5 and 14.4 Hz off; C/N0 44.12 to 41.54 dB-Hz (2.58 dB loss, 2.2 dB ideal) | loss within 3 dB | `make test` (imf_two_cw_12db) |
+| pulses at 10 % duty and 30 dB JNR | blanked fraction 0.1022 inside 0.0998 to 0.1024; C/N0 loss 0.43 dB | loss at most 1.47 dB | `make test` (imf_pulses_10pct) |
+| CW and pulses together | 329,088 blanked outputs, all zero; zero 13.5 Hz from the jammer; output power 18.55 in the 32 samples after each blanked span against 17.22 elsewhere; C/N0 41.45 dB-Hz, 8 of 8 channels locked | blanked span zero, no residual beyond the model's | `make test` (imf_cw_pulses) |
+| acquisition with a CW at 15 dB JNR, 45 dB-Hz codes | 16 of 16 detected with the notch engaged; mitigation off 0 of 16, with the FFT saturated in every request | 14 of 16 | `make test` (imf_acq_cw_15db) |
+| gain jump at an engage, CW at 20 dB JNR | g 35 to 54 at the engage, A16 67 in the next window | inside the band 56 to 80 within one window | `make test` (imf_gain_jump_20db) |
+| wideband level step of 12 dB, adaptive blanker | blanking over 2 windows after the step, threshold 258 to 774, equal to the model | bounded release | `make test` (imf_level_step_12db) |
+| apply while 64 channels track at 32 MSPS | SAMPLE_DROPS 0, every code phase continuous, 192 records equal to the model with the change at the reported output count | no sample dropped, records exact | `make test` (imf_apply_64ch_32msps) |
+| mitigation crossings | no bundle taken in part, the last applied set in effect once idle, a transfer within 10 rounds of both clocks and an apply loaded within 14, proved unbounded at a 3-bit bundle | stated bound | `make formal` (imf_xfer, imf_cfg) |
+| synthesis, full block, ASAP7 slow corner | 263,559 cells (176 RAM macros), 95,471 um2; clk_core worst slack +51.7 ps in the netlist timing (the acquisition front's capture), met by 31 ps in the layout estimate; clk_sample +676.5 ps against the 2,500 ps bound of the FIFO crossing | 400 MHz core, 32 MHz sample | `make synth` |
+| synthesis, every unit alone | clk_core worst slack: kap_sp -71.1 ps (see known issues), kap_imf +1,215.4, kap_cgen +320.4, kap_corr +358.1, kap_loop +7.9, kap_host +208.1, kap_fft +394.1, kap_acqfe +126.7, kap_acqseq +99.9; kap_imf clk_sample +2,057.2 ps, its notch recursion within one sample clock | slack >= 0 | `make synth` |
+| synthesis, reduced builds, release 1.0 RTL without kap_imf | clk_core +8.1 ps without GLONASS (met by 144 ps in the layout estimate), +75.1 ps without the fine stage | slack >= 0 | `make synth-builds` |
+| layout, kap_sp alone | setup +489.5 ps at WC (TNS 0), hold +21.2 ps at BC, 714 um2 at 45.2 %, 4,982 instances, no macros, 0 violations, every net routed | every net routed, 0 violations, setup >= 0 at WC, hold >= 0 at BC | `make pnr` |
+| layout, kap_imf alone | setup +1,061.8 ps, hold +20.0 ps, 3,816 um2 at 42.9 %, 28,758 instances, no macros, 0 violations, every net routed | same | `make pnr` |
+| layout, kap_cgen alone | setup +994.3 ps, hold +19.5 ps, 885 um2 at 42.8 %, 6,500 instances, 0 violations, every net routed | same | `make pnr` |
+| layout, kap_corr alone | setup +320.4 ps, hold +11.8 ps, 8,458 um2 at 40.4 %, 41,945 instances, 11 macros, 0 violations, every net routed | same | `make pnr` |
+| layout, kap_loop alone | setup +50.3 ps, hold +13.7 ps, 10,627 um2 at 33.3 %, 30,769 instances, 23 macros, 0 violations, every net routed | same | `make pnr` |
+| layout, kap_host alone | setup +473.5 ps, hold +19.0 ps, 4,471 um2 at 37.8 %, 21,612 instances, 7 macros, 0 violations, every net routed | same | `make pnr` |
+| layout, kap_fft alone, full size (49,729 cells) | setup +720.6 ps, hold +0.6 ps, 12,327 um2 at 36.5 %, 55,288 instances, 15 macros, 0 violations, every net routed | same | `make pnr` |
+| layout, kap_acqfe alone | setup +161.4 ps, hold +13.2 ps, 17,620 um2 at 36.0 %, 25,144 instances, 20 macros, 0 violations, every net routed | same | `make pnr` |
+| layout, kap_acqseq alone, full size (149,215 cells) | detailed route ends with 125 violations, no final reports (see known issues) | same | `make pnr` |
+| equivalence of the synthesized netlists to the RTL | all nine units equivalent (exit 0, 3 s to 360 s), the full block equivalent from its named resets (exit 0, 501 s) | every unit | `make eqcheck` |
+| equivalence of the routed unit netlists to the RTL | all nine units equivalent (exit 0, 2 s to 310 s), kap_acqseq's unclean route included | every unit | `make eqcheck` |
+| synthesized netlist from an unknown state, release 1.0 RTL without kap_imf | every control output known for 400 core cycles after reset, and a copy with irq cut off fails the check; start_across_sample_reset on a 4-channel netlist passes with 5 records bit-exact to the model | all known, records bit-exact | `make gate-sim` |
+| line and branch coverage of the RTL | not yet measured on this tree in one run; release 1.0 had 99.5 % of lines and 98.3 % of branches from 74 of 80 runs spread over several runner calls | 90 % per unit, every cover point hit | `make coverage` |
+| Verilator build of a top-level coverage model | 429 to 615 s each, one compile job each, four models built at once beside other work at a load of about 19 on 8 cores | about 5 minutes | `make coverage` (its builds) |
+| mutants | 54 deliberate test bugs: 49 killed, 4 proved equivalent by eqy (each proof fails on its control fault), 1 waived; 47 of 47 checker faults fire their checker | every row killed or proved, at most 2 waived | `make mutants` |
 
 ## Known issues
 
 Each line is a failing test, a missed target, a check not yet in CI or a step not yet
 done, with its reason.
 
+- `make pnr` misses on kap_acqseq after two attempts, so `make pnr` fails and release
+  1.0 does not stand. Its best figure: detailed route ends with 125 violations (M5
+  end-of-line and keep-out, V4 and V5 cut spacing) at the pin columns of its 110
+  fakeregfile_128x64 macros, where the router reports more nets than tracks although
+  every pin-side channel came out at the width asked for. Extraction then stops at 25
+  places where two nets touch, so there are no final reports. The first attempt, with
+  one route call of 64 passes, stayed above 10,000 violations. The next step is fewer,
+  wider macros for those arrays (a change of the RAM mapping, then `make test` and
+  `make eqcheck` again) or kap_fft laid out as its own block inside kap_acqseq.
+- `syn/macro_pin_tracks.tcl` still slides the register-file macros by less than 24 nm
+  after macro placement, so that each pin sits on its M5 track. The congestion itself
+  is mended by pin-side halos sized from each macro's pin count (`syn/macro_halos.tcl`),
+  but without the slide the via pads run past the pins.
+- kap_fft is routed with the flow's default hold margin and one route call, unlike the
+  other units: with the two-call route of the others its second attempt ended at 31
+  violations.
+- kap_sp built alone misses the core clock in the netlist timing of `make synth` by
+  71.1 ps, on the input path from `corr_blk_ready` (with its input delay of 40 % of the
+  period) to `first_high_s1`. The RTL of that path did not change since it met by
+  0.5 ps; kap_sp now also carries the ports to and from kap_imf. Its layout meets setup
+  by 489.5 ps at WC, and the full block meets by 51.7 ps. No fix was tried.
+- kap_loop built alone meets the core clock by 7.9 ps in `make synth`, with little
+  margin, and by 50.3 ps after layout.
+- `make synth-builds` and `make gate-sim` were not re-run with kap_imf in the block; their
+  rows are the figures of the release 1.0 RTL.
 - `gps_pull_in_bin_edge` fails and is listed as known. From a handoff 235 to 250 Hz off
   (the edge of a 500 Hz bin, as a search without the fine stage can hand over), the
   interface specification's typical loop parameters at 10 MSPS do not hold the narrow
   FLL inside its 250 Hz range, and the carrier runs off to 280 Hz. Model and design agree
   record for record. The specification's procedure for a bin edge (wide FLL with a faster
   shift, then the typical set once carrier lock has held over two estimator periods)
-  pulls in from there, as `gps_pull_in_bin_edge_wide` shows at 42 dB-Hz.
+  pulls in from there, as `gps_pull_in_bin_edge_wide` shows at 42 dB-Hz. The coverage
+  list runs `gps_pull_in_bin_edge_short`, the same start stopped after 400 code periods,
+  which fails the same way and is listed as known there.
 - The detection trials count a trial as detected on the Doppler its result reports, the
-  fine one when the fine stage ran. Judged on the coarse best bin alone, as before,
-  `acq_detection_42dbhz` (epidote) has 56 of 64 within 300 Hz, below 0.9. The test
-  prints both counts.
-- `make pnr` misses its target after two attempts. Detailed route ends with violations:
-  14,939 in the first attempt, mostly M4 spacing at the pins of the fakeregfile_128x64
-  macros, which the pin-edge alignment removed, then 269 in the second, and 202 in the
-  re-run on the release netlist, 192 of them on M5, V4 and V5. In the second attempt
-  these sat at the pin columns of the same macros, where the router reports more nets
-  than tracks. Extraction then stops at the places where two nets touch (18 in the
-  re-run), so the flow writes no final reports, and the setup and hold figures are from
-  global route. The next step is wider channels at the register-file
-  pin edges.
+  fine one when the fine stage ran. Judged on the coarse best bin alone,
+  `acq_detection_42dbhz` has 59 of 64 within 300 Hz at 16 MSPS (epidote, 0.922), 15 of 16
+  at 10 MSPS and 15 of 16 at 32 MSPS. The test prints both counts.
 - The full-block equivalence proof passes only with its resets named, so it holds from
   the end of reset. With two clocks the checker does not look at glitches or crossings
-  in kap_sp or the block.
+  in kap_sp, kap_imf or the block. The mitigation crossings are proved instead by
+  `make formal`, which assumes the specified clock ratio (the core clock rises between
+  any two sample clock edges, and a sample-side reset lasts at least three core clock
+  edges); with a sample clock faster than the core the proof finds an apply that is lost
+  after a sample reset.
 - `make gate-sim` runs `start_across_sample_reset` (300,000 core cycles) and not
   `one_channel` (985,000), because the simulator reaches only a few hundred core cycles
   per second on the netlist. `one_channel` can be run there with
   `GATE_TEST=one_channel GATE_SEED=ash GATE_TIMEOUT=3600`.
-- `make coverage` has not finished every run in one go on a loaded machine. The figures
-  come from its runs on the tree before this release's testbench changes (the RTL then
-  differed only in the version field), spread over several runner instances in parallel
-  and merged by its report: 74 of 80 runs left data. `glonass_pull_in_10msps` and
-  `gps_retune_locked` hit the 3,600 s limit under Verilator, `gps_pull_in_45dbhz`,
-  `gps_pull_in_42dbhz` and `gps_pull_in_bin_edge` were stopped unfinished, and
-  `host_unit` (cedar) failed on a testbench flaw since fixed. On the release tree,
-  `host_unit` (cedar) and `gps_pull_in_bin_edge_wide` (3,485 s) pass under Verilator with
-  coverage, and the other five closed-loop runs had not finished (three of them after 70
-  minutes, two after 35). The runner takes the unit models last, after every top-level
-  run.
-- `acq_detection_42dbhz` (zircon, 32 MSPS) fails under Verilator only and is listed as
-  known there: the trials shuffle their PRNs with the simulator's own random stream, so
-  Verilator runs another trial set, and 14 of 16 are detected, every result matching the
-  model. On the simulator the same seed detects 15 of 16.
 - The loop checker's cover point `c_back_to_back` cannot be hit: the record writer starts
   a record only from idle, so a record's first beat comes at least two cycles after the
   previous record's last. It is excluded with that reason.
@@ -167,14 +213,18 @@ done, with its reason.
   fine stage starts within three cycles of reset, which the sequencer cannot do, and its
   equivalence proof did not finish. M032's proof masks the capture's data outputs while
   their valid is low, which relies on the ring ignoring data without valid.
-- Three acquisition tests (`acq_result_queue_full`, `acq_request_queue_full`,
-  `acq_code_table_in_use`) and three closed-loop runs (`loop_pull_in`, `retune_locked`,
-  `loop_budget_64`) still run at 4.096 or 5 MSPS, outside the specified range, as the
-  regression list says. Their checks do not depend on the sample rate.
 - The crossing constraints use `set_max_delay -ignore_clock_latency`, because neither
   timer takes `-datapath_only`.
-- kap_loop built alone keeps 12 endpoints within 50 ps of the clock (worst +7.9 ps), and
-  kap_sp alone +0.5 ps. Both meet the clock, with little margin for layout.
-- Release 1.0 is marked with the layout target unmet and the coverage run unfinished, as
-  above. The acquisition checker's newest cover point (`c_abort_result_held`) has not
-  been through a coverage run.
+- A notch zero that reaches the unit circle while its mean update points outwards stops
+  moving, because the bound rejects every step that leaves the circle, tangential part
+  included. A jammer that drifts while the zero sits on the circle is then not followed.
+  The performance tests acquire with a small M and step M up, as the specification
+  advises, and a drifting jammer is not tested.
+- The results of an acquisition request that saturated the FFT are not specified to the
+  bit, so `imf_acq_cw_15db` reports its mitigation-off trials (0 of 16, FFT_SAT in every
+  request) without the model comparison. The acquisition model has no saturation rule.
+- `make coverage` has not yet finished in one run on this tree, so the coverage figures
+  of kap_imf and its cover points are not measured yet.
+- At a release in auto mode the gain jumps by the power ratio of the release window,
+  which with the jammer gone is close to 0 dB, so the gain does not return to where it
+  was before the engage and recovers at one step per window.
