@@ -191,12 +191,12 @@ from the specification.
      - A stage is engaged on a CW of 4 LSB with M = 8 and a 56-sample pulse is blanked to zero. With ``x = 0`` the stage puts the inverted jammer into the whole blanked span, and the jammer leaks for about 256 samples after every pulse.
      - high
      - On a blanked sample the stage coasts on ``x = w >>> M``, so ``y1 = w``, ``e = 0`` and ``z`` holds.
-     - ``imf_cw_pulses``; unit runs ``imf_blank_fixed`` and ``imf_random``
+     - ``imf_cw_pulses``; unit runs ``imf_blank_engaged_gain`` and ``imf_random``
    * - IMF-2
      - Before a stage engages the gain settles on the jammer's level. At the engage the level drops about 7 times at 20 dB JNR, and about 23 windows pass at one gain step per window with most output samples rounding to zero.
      - medium
      - At an engage or release ``g`` jumps by four steps per octave of the stage's measured power ratio, then resumes one step per window.
-     - ``imf_gain_jump_20db``; unit run ``imf_notch_auto``
+     - ``imf_gain_jump_20db``; unit run ``imf_gain_jump``
    * - IMF-3
      - An apply is in flight, firmware applies a second set and starts editing a third. A resend would carry the half-edited registers under the second set's sequence number.
      - high
