@@ -739,7 +739,7 @@ registers read 0, "RO" registers ignore writes with OKAY. Reset values are 0 unl
    * - 0x0004
      - BUILD
      - RO
-     - [0] HAS_GLONASS, [1] HAS_FINE_FREQ, [15:8] CHANNELS, [31:24] major and [23:16] minor release, 0x0101 for 1.1
+     - [0] HAS_GLONASS, [1] HAS_FINE_FREQ, [15:8] CHANNELS, [31:24] major and [23:16] minor release, 0x0100 for release 1.0
    * - 0x0008
      - STATUS
      - RO

@@ -30,7 +30,7 @@
 
 /* Identification */
 #define KAP_ID_VALUE 0x4B415042u
-#define KAP_VERSION 0x0101u /* major release in the high byte, minor in the low byte */
+#define KAP_VERSION 0x0100u /* major release in the high byte, minor in the low byte */
 
 /* AXI responses */
 #define KAP_AXI_OKAY 0x0u

@@ -143,7 +143,7 @@ task automatic test_one_channel();
   // Register file
   host.expect_reg(REG_ID, KAP_ID, 32'hFFFF_FFFF, "ID");
   host.expect_reg(REG_ID | 2, KAP_ID, 32'hFFFF_FFFF, "ID with address bits [1:0] set");
-  host.expect_reg(REG_BUILD, {16'h0101, 8'(CHANNELS), 6'd0, 1'(HAS_FINE_FREQ), 1'(HAS_GLONASS)},
+  host.expect_reg(REG_BUILD, {16'h0100, 8'(CHANNELS), 6'd0, 1'(HAS_FINE_FREQ), 1'(HAS_GLONASS)},
                   32'hFFFF_FFFF, "BUILD");
   for (int k = 0; k < 20; k++) begin
     int unsigned addr = 32'h0100 + 4 * k;

@@ -197,7 +197,7 @@ localparam [15:0] REG_IMF_BASE = 16'h4000;
 localparam [15:0] REG_IMF_END = 16'h40FF;
 
 localparam [31:0] KAP_ID_VALUE = 32'h4B41_5042;
-localparam [15:0] KAP_VERSION = 16'h0101;
+localparam [15:0] KAP_VERSION = 16'h0100;
 
 // STG_CODE_CHIP fields
 localparam STG_JUMP_BIT = 31;

@@ -15,7 +15,7 @@ module tb_host #(
 
   // Values from the interface specification
   localparam logic [31:0] SPEC_ID = 32'h4B41_5042;
-  localparam logic [31:0] SPEC_VERSION = 32'h0101;
+  localparam logic [31:0] SPEC_VERSION = 32'h0100;
   localparam int SPEC_FIFO_BEATS = 512;
   localparam int SPEC_REC_BEATS = 8;
   localparam int SPEC_IRQ_BITS = 14;

@@ -5,12 +5,13 @@ GPS L1 C/A or GLONASS L1 channels from a stream of 4-bit I/Q samples and searche
 signals with a 2,048-point FFT acquisition engine while every channel keeps running.
 Firmware configures it over AXI4-Lite and receives measurements on a 64-bit AXI4-Stream.
 
-The BUILD register reads version 0x0101 (1.1). Version 1.1 adds the interference
-mitigation front end to release 1.0, which was marked before the block was laid out unit
-by unit. Neither stands as a release yet, because `make pnr` does not pass: one unit of
-nine, kap_acqseq, misses its layout target (see the known issues). The figures below
-name the make target that measured them, and the known issues at the end list what is
-unmet or unfinished.
+The BUILD register reads version 0x0100. Release 1.0 was marked before the block was
+laid out unit by unit, and it does not stand yet, because `make pnr` does not pass: one
+unit of nine, kap_acqseq, misses its layout target (see the known issues). The
+interference mitigation front end is the first feature after that mark. Its closure is
+not complete, because `make coverage` has not yet run whole on this tree, so the version
+field stays at 1.0 until it is. The figures below name the make target that measured
+them, and the known issues at the end list what is unmet or unfinished.
 
 ```
  clk_sample domain          |  clk_core domain (400 MHz)
