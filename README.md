@@ -150,7 +150,7 @@ unless the row says otherwise.
 | equivalence of the routed unit netlists to the RTL | all nine units equivalent (exit 0, 2 s to 310 s), kap_acqseq's unclean route included | every unit | `make eqcheck` |
 | synthesized netlist from an unknown state, release 1.0 RTL without kap_imf | every control output known for 400 core cycles after reset, and a copy with irq cut off fails the check; start_across_sample_reset on a 4-channel netlist passes with 5 records bit-exact to the model | all known, records bit-exact | `make gate-sim` |
 | line and branch coverage of the RTL | not yet measured on this tree in one run; release 1.0 had 99.5 % of lines and 98.3 % of branches from 74 of 80 runs spread over several runner calls | 90 % per unit, every cover point hit | `make coverage` |
-| Verilator build of a top-level coverage model | 429 to 615 s each, one compile job each, four models built at once beside other work at a load of about 19 on 8 cores | about 5 minutes | `make coverage` (its builds) |
+| Verilator build of a top-level coverage model | 429 to 615 s each, one compile job each, four models built at once beside other work at a load of about 19 on 8 cores, in a run of `make coverage` at JOBS=4 that did not finish | about 5 minutes | `make coverage` (its builds) |
 | mutants | 54 deliberate test bugs: 49 killed, 4 proved equivalent by eqy (each proof fails on its control fault), 1 waived; 47 of 47 checker faults fire their checker | every row killed or proved, at most 2 waived | `make mutants` |
 
 ## Known issues
@@ -225,7 +225,11 @@ done, with its reason.
   bit, so `imf_acq_cw_15db` reports its mitigation-off trials (0 of 16, FFT_SAT in every
   request) without the model comparison. The acquisition model has no saturation rule.
 - `make coverage` has not yet finished in one run on this tree, so the coverage figures
-  of kap_imf and its cover points are not measured yet.
+  of the block, of kap_imf and of its cover points are not measured yet. A run started
+  at JOBS=4 beside other work did not finish: under Verilator with coverage the
+  interference performance runs take about ten times their simulator time (981 s for
+  `imf_acq_cw_15db`), and they have no shorter variants in the coverage list yet. The
+  measured durations of the other runs give about 36 minutes at JOBS=8 without them.
 - At a release in auto mode the gain jumps by the power ratio of the release window,
   which with the jammer gone is close to 0 dB, so the gain does not return to where it
   was before the engage and recovers at one step per window.
