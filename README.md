@@ -136,7 +136,7 @@ unless the row says otherwise.
 | mitigation crossings | no bundle taken in part, the last applied set in effect once idle, a transfer within 10 rounds of both clocks and an apply loaded within 14, proved unbounded at a 3-bit bundle | stated bound | `make formal` (imf_xfer, imf_cfg) |
 | synthesis, full block, ASAP7 slow corner | 263,559 cells (176 RAM macros), 95,471 um2; clk_core worst slack +51.7 ps in the netlist timing (the acquisition front's capture), met by 31 ps in the layout estimate; clk_sample +676.5 ps against the 2,500 ps bound of the FIFO crossing | 400 MHz core, 32 MHz sample | `make synth` |
 | synthesis, every unit alone | clk_core worst slack: kap_sp -71.1 ps (see known issues), kap_imf +1,215.4, kap_cgen +320.4, kap_corr +358.1, kap_loop +7.9, kap_host +208.1, kap_fft +394.1, kap_acqfe +126.7, kap_acqseq +99.9; kap_imf clk_sample +2,057.2 ps, its notch recursion within one sample clock | slack >= 0 | `make synth` |
-| synthesis, reduced builds, release 1.0 RTL without kap_imf | clk_core +8.1 ps without GLONASS (met by 144 ps in the layout estimate), +75.1 ps without the fine stage | slack >= 0 | `make synth-builds` |
+| synthesis, reduced builds | clk_core -60.8 ps without GLONASS in the netlist timing (kap_loop's divider input, see known issues; met by 150 ps in the layout estimate), +72.9 ps without the fine stage (met by 142 ps in the estimate) | slack >= 0 | `make synth-builds` |
 | layout, kap_sp alone | setup +489.5 ps at WC (TNS 0), hold +21.2 ps at BC, 714 um2 at 45.2 %, 4,982 instances, no macros, 0 violations, every net routed | every net routed, 0 violations, setup >= 0 at WC, hold >= 0 at BC | `make pnr` |
 | layout, kap_imf alone | setup +1,061.8 ps, hold +20.0 ps, 3,816 um2 at 42.9 %, 28,758 instances, no macros, 0 violations, every net routed | same | `make pnr` |
 | layout, kap_cgen alone | setup +994.3 ps, hold +19.5 ps, 885 um2 at 42.8 %, 6,500 instances, 0 violations, every net routed | same | `make pnr` |
@@ -148,7 +148,7 @@ unless the row says otherwise.
 | layout, kap_acqseq alone, full size (149,215 cells) | detailed route ends with 125 violations, no final reports (see known issues) | same | `make pnr` |
 | equivalence of the synthesized netlists to the RTL | all nine units equivalent (exit 0, 3 s to 360 s), the full block equivalent from its named resets (exit 0, 501 s) | every unit | `make eqcheck` |
 | equivalence of the routed unit netlists to the RTL | all nine units equivalent (exit 0, 2 s to 310 s), kap_acqseq's unclean route included | every unit | `make eqcheck` |
-| synthesized netlist from an unknown state, release 1.0 RTL without kap_imf | every control output known for 400 core cycles after reset, and a copy with irq cut off fails the check; start_across_sample_reset on a 4-channel netlist passes with 5 records bit-exact to the model | all known, records bit-exact | `make gate-sim` |
+| synthesized netlist from an unknown state | every control output known for 400 core cycles after reset on the 263,559-cell netlist of `make synth` (kap_imf included), and a copy with irq cut off fails the check; start_across_sample_reset on a 4-channel netlist passes with 5 records bit-exact to the model (470 s) | all known, records bit-exact | `make gate-sim` |
 | line and branch coverage of the RTL | not yet measured on this tree in one run; release 1.0 had 99.5 % of lines and 98.3 % of branches from 74 of 80 runs spread over several runner calls | 90 % per unit, every cover point hit | `make coverage` |
 | Verilator build of a top-level coverage model | 429 to 615 s each, one compile job each, four models built at once beside other work at a load of about 19 on 8 cores, in a run of `make coverage` at JOBS=4 that did not finish | about 5 minutes | `make coverage` (its builds) |
 | mutants | 54 deliberate test bugs: 49 killed, 4 proved equivalent by eqy (each proof fails on its control fault), 1 waived; 47 of 47 checker faults fire their checker | every row killed or proved, at most 2 waived | `make mutants` |
@@ -181,8 +181,11 @@ done, with its reason.
   by 489.5 ps at WC, and the full block meets by 51.7 ps. No fix was tried.
 - kap_loop built alone meets the core clock by 7.9 ps in `make synth`, with little
   margin, and by 50.3 ps after layout.
-- `make synth-builds` and `make gate-sim` were not re-run with kap_imf in the block; their
-  rows are the figures of the release 1.0 RTL.
+- The build without GLONASS misses the core clock in the netlist timing of
+  `make synth-builds` by 60.8 ps, on kap_loop's path from `mag_late` to the divider input
+  `div_num`. The layout estimate meets it by 150 ps. kap_loop did not change, and the
+  same build met by 8.1 ps at release 1.0, so this is the thin margin of kap_loop moving
+  between synthesis runs. No fix was tried.
 - `gps_pull_in_bin_edge` fails and is listed as known. From a handoff 235 to 250 Hz off
   (the edge of a 500 Hz bin, as a search without the fine stage can hand over), the
   interface specification's typical loop parameters at 10 MSPS do not hold the narrow
