@@ -230,9 +230,11 @@ done, with its reason.
 - `make coverage` has not yet finished in one run on this tree, so the coverage figures
   of the block, of kap_imf and of its cover points are not measured yet. A run started
   at JOBS=4 beside other work did not finish: under Verilator with coverage the
-  interference performance runs take about ten times their simulator time (981 s for
-  `imf_acq_cw_15db`), and they have no shorter variants in the coverage list yet. The
-  measured durations of the other runs give about 36 minutes at JOBS=8 without them.
+  interference performance runs take about ten times their simulator time
+  (`imf_acq_cw_15db` 981 s, `imf_cw_pulses` 1,081 s, `imf_two_cw_12db` 3,251 s), and
+  `imf_cw_15db` hit its 3,600 s limit. They need shorter variants in the coverage list,
+  as the long closed-loop runs have. The measured durations of the other runs give about
+  36 minutes at JOBS=8 without them.
 - At a release in auto mode the gain jumps by the power ratio of the release window,
   which with the jammer gone is close to 0 dB, so the gain does not return to where it
   was before the engage and recovers at one step per window.
