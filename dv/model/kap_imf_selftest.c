@@ -5,29 +5,7 @@
 #include <string.h>
 
 #include "kap_imf_model.h"
-
-static int failures;
-
-#define CHECK(cond, ...)   \
-  do {                     \
-    if (!(cond)) {         \
-      printf("  FAIL: ");  \
-      printf(__VA_ARGS__); \
-      printf("\n");        \
-      failures++;          \
-    }                      \
-  } while (0)
-
-static int group_start;
-
-static void begin(const char *name) {
-  printf("%s\n", name);
-  group_start = failures;
-}
-
-static void end(const char *name) {
-  printf("%s %s\n", failures == group_start ? "PASS" : "FAIL", name);
-}
+#include "kap_selftest.h"
 
 static uint32_t lcg = 12345;
 

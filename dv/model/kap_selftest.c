@@ -7,29 +7,7 @@
 
 #include "kap_model.h"
 #include "kap_regs.h"
-
-static int failures;
-
-#define CHECK(cond, ...)          \
-  do {                            \
-    if (!(cond)) {                \
-      printf("  FAIL: ");         \
-      printf(__VA_ARGS__);        \
-      printf("\n");               \
-      failures++;                 \
-    }                             \
-  } while (0)
-
-static int group_start;
-
-static void begin(const char *name) {
-  printf("%s\n", name);
-  group_start = failures;
-}
-
-static void end(const char *name) {
-  printf("%s %s\n", failures == group_start ? "PASS" : "FAIL", name);
-}
+#include "kap_selftest.h"
 
 // GPS PRN first chips, IS-GPS-200 Table 3-Ia
 static void test_prn_chips(void) {
