@@ -71,7 +71,8 @@ A core reset alone clears every register, flag, queue and channel of the core do
 sample FIFO is held empty and a partly packed block is discarded. A sample reset that is
 asserted while the core is in reset is part of the core reset and makes no gap. The sample count restarts at zero with the first block that
 reaches the core after the reset, and that block is not marked as following a gap. The
-era restarts at 0.
+era restarts at 0. A sample reset that ends before the first block after a core reset has
+reached the core makes no gap either.
 
 A sample reset alone empties the sample FIFO and discards a partially packed block. The
 core keeps running, and the first block after the reset is treated as following a gap of
@@ -80,7 +81,7 @@ interrupt bit is set, and the era advances by one. The sample count cannot inclu
 samples missed while the sample domain was in reset, so it continues from where it was.
 
 An access in the first cycle after a reset ends is served normally. After ``rst_core_n``
-rises, samples from the third rising ``clk_sample`` edge on are taken; earlier ones may
+rises, samples from the fourth rising ``clk_sample`` edge on are taken; earlier ones may
 be dropped and are then not counted.
 
 Samples and the sample count
@@ -1026,8 +1027,9 @@ the channel's next epoch. Two commits to one channel within one epoch: the secon
 replaces the first if the first is still pending, otherwise it lands at the following
 epoch.
 
-Every landing advances the channel's 8-bit generation (0 after reset). Starts and
-reconfigures also advance its 8-bit run number and restart its 16-bit epoch counter. The
+Every commit landing (not a loop update) advances the channel's 8-bit generation (0
+after reset). Starts and reconfigures also advance its 8-bit run number and restart its
+16-bit epoch counter. The
 carrier phase stays continuous across every landing and only its frequency changes; a
 start sets the carrier phase to zero.
 
@@ -1227,7 +1229,10 @@ idle, waiting for ``T_start``, has a commit pending, or has its sample-loss flag
 captured with valid 0 and the matching reason bits set. The reason bits are set
 independently, so a channel waiting for ``T_start`` has idle, pending and waiting set. A
 commit counts as pending until the sample where it lands, and a late start is not
-pending in its own block. The phase fields of an idle channel read 0.
+pending in its own block. The phase fields (words 1 to 4) of an idle channel read 0.
+The epoch counter of an entry counts the channel's epochs from the start of its run up to
+and including sample ``T_L``. It reads 0 at the sample where the run began (a start, or
+the landing epoch of a reconfigure), and any later epoch at ``T_L`` counts itself.
 
 LATCH_ARM clears the done and late bits of LATCH_STATUS. A done or late report for the
 current arm sets its bit and disarms. A report for an arm that has since been replaced
@@ -1325,7 +1330,7 @@ section.
      - 1 for the four-quadrant FLL discriminator
    * - [63:60]
      - 
-     - reserved
+     - reserved, must be written 0; STG_LOOP1 reads them back as written
 
 A loop is enabled when PLL_K1, FLL_KF or DLL_KD is non-zero. AID_RATIO alone enables
 nothing.
@@ -1865,8 +1870,10 @@ the non-coherent sum ``S[tau]`` of a bin adds the ``K`` magnitudes with saturati
 
 to within the rounding of the FFTs. Both exponents are reported with every result. A
 test compares ``S`` with the NumPy circular correlation of the same snapshot and
-replica scaled by ``2^(10 - 2E)``. Over the 2,048 sums of a bin the error energy is at
-least 40 dB below the reference energy, and peaks agree to 2 %.
+replica scaled by ``2^(10 - 2E)``. While ``E_f`` is above its floor of -4 (snapshot power
+``P`` of at least 2^12), the error energy over the 2,048 sums of a bin is at least 40 dB
+below the reference energy, and peaks agree to 2 %. A snapshot of less power can miss
+both bounds.
 
 Peak, second peak and detection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1993,7 +2000,8 @@ last result has been pushed. ACQ_DONE is raised at every completion, whether nor
 aborted.
 
 A write to ACQ_ABORT aborts the running request. Everything the sequencer does up to and
-including the cycle in which it acknowledges the write stands, so a frame issued in that
+including the cycle in which it acknowledges the write (the cycle before
+``s_axil_bvalid`` rises for it) stands, so a frame issued in that
 cycle runs to its end and a result pushed in that cycle stays in the queue. From the
 next cycle on no frame is issued and no result of the request is pushed. The partial
 code and every result not yet pushed are discarded, including a result that waits for
@@ -2047,7 +2055,12 @@ Timing
 
 The forward engine runs every frame back to back: per code one code FFT (overlapped
 with the previous code's last frame) and ``BINS x K`` correlation frames of 2,048
-cycles, plus a 256-cycle frame for each fine stage. ACQ_CYCLES counts the core cycles
+cycles. A fine stage runs beside those frames. It strips the code from the 20,480
+snapshot samples, one per cycle, and then takes one 256-cycle frame of the forward
+engine ahead of any other frame. Each code that the fine stage refines adds at most
+23,010 cycles to the request (22,946 for a 511-chip code). The whole stage is added when
+the code is the last of the request, and down to about its 256-cycle frame when later
+codes' frames run beside it. ACQ_CYCLES counts the core cycles
 of a request from its start to its completion, and ACQ_RING_WAIT the part of them
 spent waiting for the ring. A search of 32 codes, 29 bins and ``K = 4`` that starts with
 the ring valid completes in at most 9,000,000 cycles, including the wait for a segment
@@ -2177,7 +2190,7 @@ effect at the next push. Reset values are 0 unless given.
    * - 0x30B0
      - ACQ_CORR_INDEX
      - W
-     - [10:0] index into the published sums
+     - [10:0] index into the published sums; reads the current index
    * - 0x30B4
      - ACQ_CORR_DATA
      - RO

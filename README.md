@@ -109,7 +109,7 @@ unless the row says otherwise.
 | reconfiguration landing, 8 channels at 10 MSPS | latest 9,285 samples after the response in a 10,000-sample epoch; 132 records of other channels identical | one epoch, zero disturbance | `make test` (reconfig_zero_disturbance) |
 | reconfiguration landing, 64 channels in closed loop at 32 MSPS | latest 31,642 samples after the response in a 32,000-sample epoch; 1,979 records of the 60 other channels identical | one epoch, zero disturbance | `make test` (reconfig_zero_disturbance_32msps) |
 | commit response | at most 216 cycles | 256 cycles | `make test` (loop_unit) |
-| loop processor | records at most 217 cycles apart (214.0 on average) with 64 channels dumping in one pass | 300 cycles per dump | `make test` (loop_budget_64) |
+| loop processor | records at most 217 cycles apart (214.0 on average) with 64 channels dumping in one pass, at the test's loop set (EST_LOG 4, estimators every 16th dump); a set that runs the estimators more often takes more cycles per dump | 300 cycles per dump | `make test` (loop_budget_64) |
 | closed loop, GPS at 10 MSPS and 45 dB-Hz, handoff 198 Hz and 0.47 chip off | carrier lock at dump 448, bit sync at dump 760, 4 navigation bits right, C/N0 44.39 dB-Hz | lock, bit sync, C/N0 within 1 dB | `make test` (gps_pull_in_45dbhz) |
 | closed loop, GPS at 10 MSPS and 42 dB-Hz, handoff 158 Hz and 0.42 chip off | carrier lock at dump 416, bit sync at dump 840, 4 navigation bits right, C/N0 41.59 dB-Hz | lock, bit sync, C/N0 within 1 dB | `make test` (gps_pull_in_42dbhz) |
 | retune of two locked GPS channels at 10 MSPS | 3 retunes, lock and bit sync kept, 5 navigation bits per channel, none wrong | lock, bit sync and bits continuous | `make test` (gps_retune_locked) |
