@@ -1,9 +1,11 @@
 // Forwarding of the acquisition register range to the sequencer. A read and a
 // write can both be waiting, and the port carries one access at a time. When
-// both wait the write goes first. The read cannot be passed a second time,
-// because the next write needs the B response of this one before it is even
-// accepted. The address and data come from the AXI front end, which holds them
-// until the access is answered.
+// both wait the one accepted first goes first, and a read accepted in the same
+// cycle as the write goes before it, so that it returns the value before the
+// write. A write is passed at most once, by the read accepted with it, because
+// the next read needs the R response of this one before it is even accepted.
+// The address and data come from the AXI front end, which holds them until the
+// access is answered.
 module kap_host_acq (
     clk_core,
     rst_core_n,
@@ -41,6 +43,7 @@ module kap_host_acq (
 
   reg wr_wait_q;
   reg rd_wait_q;
+  reg wr_first_q;
   reg busy_q;
   reg owner_q;
   reg req_q;
@@ -49,15 +52,22 @@ module kap_host_acq (
   reg [HOST_DATA_W-1:0] wdata_q;
 
   wire grant = !busy_q && (wr_wait_q || rd_wait_q);
-  wire pick_read = rd_wait_q && !wr_wait_q;
+  wire pick_read = rd_wait_q && !(wr_wait_q && wr_first_q);
   wire answered = busy_q && acqseq_reg_ack;
 
-  // Waiting accesses
+  // Waiting accesses and their order. The order flag is looked at only while
+  // both wait, so it may go stale while one or none waits.
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       wr_wait_q <= 1'b0;
       rd_wait_q <= 1'b0;
+      wr_first_q <= 1'b0;
     end else begin
+      if (wr_go) begin
+        wr_first_q <= !rd_go && !rd_wait_q;
+      end else if (rd_go) begin
+        wr_first_q <= 1'b1;
+      end
       if (wr_go) begin
         wr_wait_q <= 1'b1;
       end else if (grant && !pick_read) begin

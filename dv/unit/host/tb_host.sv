@@ -1555,6 +1555,64 @@ module tb_host #(
     model_write("IRQ_ENABLE", 32'h0);
   endtask
 
+  // The same against the acquisition range, where the read and the write wait
+  // together for the sequencer port: ACQ_IF, ACQ_BIN_START, ACQ_CODES and a
+  // code table word
+  task automatic test_acq_same_cycle();
+    logic [15:0] addresses[4] = '{16'h3000, 16'h300C, 16'h3018, 16'h3234};
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    logic [31:0] data;
+    logic [1:0] rresp_seen;
+    logic [1:0] bresp_seen;
+    int unsigned latency_before;
+    latency_before = acq_latency_max;
+    for (int latency = 0; latency <= 3; latency += 3) begin
+      acq_latency_max = latency;
+      foreach (addresses[index]) begin
+        old_value = acq_mem[addresses[index][11:2]];
+        new_value = ~old_value ^ 32'(index);
+        while (!(awready && wready && arready)) @(negedge clk);
+        awvalid = 1'b1;
+        wvalid  = 1'b1;
+        arvalid = 1'b1;
+        awaddr  = addresses[index];
+        araddr  = addresses[index];
+        wdata   = new_value;
+        wstrb   = 4'hF;
+        @(negedge clk);
+        awvalid = 1'b0;
+        wvalid  = 1'b0;
+        arvalid = 1'b0;
+        fork
+          begin
+            rready = 1'b1;
+            while (!rvalid) @(negedge clk);
+            data = rdata;
+            rresp_seen = rresp;
+            @(negedge clk);
+            rready = 1'b0;
+          end
+          begin
+            bready = 1'b1;
+            while (!bvalid) @(negedge clk);
+            bresp_seen = bresp;
+            @(negedge clk);
+            bready = 1'b0;
+          end
+        join
+        check_eq(rresp_seen, OKAY, $sformatf("read against a write of %h response",
+                                             addresses[index]));
+        check_eq(bresp_seen, OKAY, $sformatf("write against a read of %h response",
+                                             addresses[index]));
+        check_eq(data, old_value, $sformatf("read against a write of %h", addresses[index]));
+        read_expect(addresses[index], new_value, OKAY, $sformatf(
+                    "read after a write of %h", addresses[index]));
+      end
+    end
+    acq_latency_max = latency_before;
+  endtask
+
   // Core reset in mid-traffic: records streaming, a read in flight, flags set
   task automatic test_reset_mid_traffic();
     logic [31:0] data;
@@ -1698,6 +1756,8 @@ module tb_host #(
     master_delay_max = 0;
     $display("%0t test_same_cycle", $time);
     test_same_cycle();
+    $display("%0t test_acq_same_cycle", $time);
+    test_acq_same_cycle();
     master_delay_max = 3;
     $display("%0t test_random_traffic", $time);
     test_random_traffic(400);
