@@ -1884,9 +1884,11 @@ from the peak index is more than 2 (``min(|d|, 2048 - |d|) > 2``). The best bin 
 bin with the largest peak, the lowest bin on a tie. Both are tracked while the sums
 stream by. The code is detected when
 
-``PEAK x 256 >= THRESHOLD x SECOND``
+``PEAK > 0`` and ``PEAK x 256 >= THRESHOLD x SECOND``
 
 with THRESHOLD in unsigned Q8.8 (0x01CD is 1.80). Both products are exact integers.
+A snapshot without energy gives PEAK 0 and SECOND 0, and the first condition keeps
+such a request from declaring every code present.
 
 The code phase at ``T_s`` follows from the peak index ``tau`` of the best bin: with
 ``q = (2048 - tau) mod 2048`` and ``v = q x L``, the chip is ``floor(v / 2048)`` and the

@@ -484,10 +484,12 @@ module kap_acq_regs #(
     end
   end
 
-  // Writes: settings, commands and read-only registers (ignored with OKAY)
+  // Writes: settings, commands and read-only registers (ignored with OKAY).
+  // ACQ_CORR_DATA is read through its own state and has no entry in the read
+  // list, so it is named here.
   assign write_now = (state == ACQ_REGS_ACK) && access_we && !tbl_region && !is_res_word &&
       !is_res_pop;
-  assign write_err = is_push ? push_bad : !read_known && !write_only;
+  assign write_err = is_push ? push_bad : !read_known && !write_only && !is_corr_data;
   assign write_only = (access_addr[ACQ_REG_AW-1:2] == ACQ_REG_PUSH[ACQ_REG_AW-1:2]) ||
       (access_addr[ACQ_REG_AW-1:2] == ACQ_REG_ABORT[ACQ_REG_AW-1:2]) ||
       (access_addr[ACQ_REG_AW-1:2] == ACQ_REG_SAT_CLEAR[ACQ_REG_AW-1:2]);

@@ -85,6 +85,7 @@ module kap_acq_result #(
   reg [ACQ_TBL_W-1:0] entry;
   reg [STEP_W-1:0] step;
   reg [PROD_W-1:0] product;
+  reg peak_present;
   reg detected;
   reg fine_ran;
   reg [ACQ_FINE_BIN_W-1:0] fine_bin;
@@ -109,6 +110,7 @@ module kap_acq_result #(
   wire [ACQ_IDX_W-1:0] phase_sample;
   wire [V_W-1:0] phase_wide;
   wire [V_W-1:0] phase_value;
+  wire passes;
   wire fine_wanted;
   wire [ACQ_PHASE_W-1:0] fine_offset;
 
@@ -141,6 +143,11 @@ module kap_acq_result #(
   assign phase_value = (entry[TB_MODE_BIT] ? (phase_wide << (ACQ_LFSR_W - 1)) :
       (phase_wide << ACQ_LFSR_W)) - phase_wide;
 
+  // A snapshot without energy has PEAK and SECOND both 0, and the ratio test
+  // alone would pass it. The zero test on PEAK is registered while the ratio
+  // runs, so only one gate follows the compare.
+  assign passes = peak_present && (peak_scaled >= product);
+
   assign fine_wanted = (HAS_FINE_FREQ != 0) && acq_fine_en;
   assign fine_offset = {
     {(ACQ_PHASE_W - ACQ_FINE_BIN_W - ACQ_FINE_STEP_LSB) {acq_fine_bin[ACQ_FINE_BIN_W-1]}},
@@ -158,6 +165,7 @@ module kap_acq_result #(
       entry <= {ACQ_TBL_W{1'b0}};
       step <= {STEP_W{1'b0}};
       product <= {PROD_W{1'b0}};
+      peak_present <= 1'b0;
       detected <= 1'b0;
       fine_ran <= 1'b0;
       fine_bin <= {ACQ_FINE_BIN_W{1'b0}};
@@ -197,6 +205,7 @@ module kap_acq_result #(
               entry <= acq_tbl_data;
               step <= {STEP_W{1'b0}};
               product <= {PROD_W{1'b0}};
+              peak_present <= (peak != {ACQ_MAG_W{1'b0}});
               state <= ACQ_RES_RATIO;
             end
           end
@@ -218,8 +227,8 @@ module kap_acq_result #(
           end
           ACQ_RES_FINE: begin
             if (!fine_ran) begin
-              detected <= (peak_scaled >= product);
-              if (fine_wanted && (peak_scaled >= product)) begin
+              detected <= passes;
+              if (fine_wanted && passes) begin
                 fine_ran <= 1'b1;
                 acq_fine_start <= 1'b1;
               end else begin

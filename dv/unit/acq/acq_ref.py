@@ -221,6 +221,37 @@ class Checker:
             self.failures += 1
 
 
+def detection(peak, second, threshold):
+    """Detection rule: PEAK > 0 and PEAK x 256 >= THRESHOLD x SECOND."""
+    return int(peak > 0 and peak * 256 >= threshold * second)
+
+
+def check_verdict(chk, w, args):
+    """Detection bit, FINE bit and Doppler word of one result against the rule."""
+    code = (w[0] >> 8) & 0x1F
+    detected = (w[0] >> 1) & 1
+    fine = (w[0] >> 2) & 1
+    chk.expect(detected == detection(w[5], w[6], args.threshold),
+               "code %d detection bit follows PEAK %d, SECOND %d" % (code, w[5], w[6]))
+    chk.expect(fine == int(detected == 1 and args.fine == 1 and not args.no_fine),
+               "code %d FINE bit follows detection and the request" % code)
+    if not fine:
+        word_b = (args.bin_start + ((w[0] >> 16) & 0x1F) * args.bin_step) & 0xFFFFFFFF
+        chk.expect(w[4] == word_b and ((w[7] >> 16) & 0xFF) == 0, "code %d without the fine stage reports the bin word" % code)
+    return detected
+
+
+def verdicts(args):
+    """Result verdicts alone, for runs without a NumPy correlation."""
+    chk = Checker()
+    results = [tuple(int(v, 16) for v in line.split()) for line in open(args.results) if line.strip()]
+    chk.expect(len(results) == args.count, "%d results (expected %d)" % (len(results), args.count))
+    for w in results:
+        check_verdict(chk, w, args)
+    print("RESULT: %s (%d failures)" % ("PASS" if chk.failures == 0 else "FAIL", chk.failures))
+    return 0 if chk.failures == 0 else 1
+
+
 def check(args):
     chk = Checker()
     meta = json.load(open(args.meta))
@@ -257,7 +288,6 @@ def check(args):
     results = [tuple(int(v, 16) for v in line.split()) for line in open(args.results) if line.strip()]
     table = json.load(open(args.codes))
     bin_start, bin_step, bins, k_ms = args.bin_start, args.bin_step, args.bins, args.noncoh
-    threshold = args.threshold
     worst_sqnr = 1e9
     for res in results:
         w = res
@@ -299,18 +329,12 @@ def check(args):
         chk.expect(rbin == best[1] and tau == best[2], "code %d best bin %d tau %d (NumPy %d %d)" % (code, rbin, tau, best[1], best[2]))
         chk.expect(abs(peak - best[0]) <= 0.02 * best[0] + 2, "code %d peak %d (NumPy %.0f)" % (code, peak, best[0]))
         chk.expect(abs(second - best[3]) <= 0.05 * best[3] + 2, "code %d second %d (NumPy %.0f)" % (code, second, best[3]))
-        detected = (w[0] >> 1) & 1
-        chk.expect(detected == int(peak * 256 >= threshold * second), "code %d detection bit follows the ratio test" % code)
+        detected = check_verdict(chk, w, args)
         # Code phase at T_s
         q = (-tau) % N
         v = q * 1023
         chk.expect(((w[2] >> 16) & 0x3FF) == v // 2048 and w[3] == (v % 2048) << 21, "code %d chip and fraction at T_s" % code)
         chk.expect((w[1] | ((w[2] & 0xFFFF) << 32)) == ts, "code %d carries T_s" % code)
-        word_b = (bin_start + rbin * bin_step) & 0xFFFFFFFF
-        if not (w[0] >> 2) & 1:
-            chk.expect(w[4] == word_b and ((w[7] >> 16) & 0xFF) == 0, "code %d without the fine stage reports the bin word" % code)
-        elif args.no_fine:
-            chk.expect(False, "code %d reports a fine stage in a build without one" % code)
         sat = [s for s in meta["sats"] if s["prn"] == cfg.get("prn", -1)]
         if sat:
             s = sat[0]
@@ -379,11 +403,18 @@ def main():
     c.add_argument("--bin-step", type=lambda v: int(v, 0), required=True)
     c.add_argument("--bins", type=int, required=True)
     c.add_argument("--noncoh", type=int, required=True)
-    c.add_argument("--threshold", type=lambda v: int(v, 0), default=0x1CD)
     c.add_argument("--min-sqnr", type=float, default=40.0)
-    c.add_argument("--no-fine", action="store_true", help="the build has no fine stage")
+    r = sub.add_parser("verdicts")
+    r.add_argument("--results", required=True)
+    r.add_argument("--count", type=int, required=True, help="results expected")
+    r.add_argument("--bin-start", type=lambda v: int(v, 0), required=True)
+    r.add_argument("--bin-step", type=lambda v: int(v, 0), required=True)
+    for p in (c, r):
+        p.add_argument("--threshold", type=lambda v: int(v, 0), default=0x1CD)
+        p.add_argument("--fine", type=int, default=1, help="FINE of the request")
+        p.add_argument("--no-fine", action="store_true", help="the build has no fine stage")
     args = ap.parse_args()
-    return generate(args) if args.cmd == "gen" else check(args)
+    return {"gen": generate, "check": check, "verdicts": verdicts}[args.cmd](args)
 
 
 if __name__ == "__main__":

@@ -14,6 +14,7 @@ module tb_acq;
   localparam integer CYCLES_SLACK = 16;
   localparam integer OPS_CYCLES_MAX = 6_000_000;
   localparam integer CORR_CYCLES_MAX = 500_000;
+  localparam integer ZERO_CYCLES_MAX = 500_000;
   localparam integer COLD_CYCLES_MAX = 10_000_000;
 
   // Register offsets
@@ -500,9 +501,12 @@ module tb_acq;
   integer done_seen = 0;
   integer result_seen = 0;
 
+  integer fine_starts = 0;
+
   always @(posedge clk_core) begin
     if (rst_core_n && evt_done) done_seen <= done_seen + 1;
     if (rst_core_n && evt_result) result_seen <= result_seen + 1;
+    if (rst_core_n && u_acqseq.u_result.acq_fine_start) fine_starts <= fine_starts + 1;
   end
 
   task automatic wait_done_count(input integer count, input integer limit, input string what);
@@ -622,6 +626,8 @@ module tb_acq;
     fd = $fopen({out_dir, "/published.txt"}, "w");
     reg_write(R_CORR_INDEX, 32'd0, 1'b0);
     for (k = 0; k < 2048; k = k + 1) begin
+      // A write in mid-readout must not move the index
+      if (k == 1000) reg_write(R_CORR_DATA, 32'h1234_5678, 1'b0);
       reg_read(R_CORR_DATA, value);
       $fdisplay(fd, "%0d", value);
     end
@@ -677,6 +683,43 @@ module tb_acq;
     expect_value("one result per code", results, table_count);
   endtask
 
+  // A snapshot without energy: every sum is 0, so PEAK and SECOND are 0 and
+  // no code may be detected or handed to the fine stage
+  task automatic test_zero();
+    bit valid;
+
+    load_table();
+    reg_read(R_THRESHOLD, value);
+    check(value == 32'h01CD, "ACQ_THRESHOLD at its reset value 0x01CD");
+    settings(codes_mask, bin_count, noncoh, fine_enable, 0);
+    reg_write(R_PUSH, 32'd0, 1'b0);
+    wait_done(TIMEOUT);
+    reg_read(R_STATUS, status);
+    check(!status[5], "the request completed normally");
+    reg_read(R_SNAP_POWER, value);
+    check(value == 32'd0, "the snapshot has no energy");
+
+    fd = $fopen({out_dir, "/results.txt"}, "w");
+    results = 0;
+    read_result(valid);
+    while (valid) begin
+      $fdisplay(fd, "%h %h %h %h %h %h %h %h", words[0], words[1], words[2], words[3], words[4],
+                words[5], words[6], words[7]);
+      check((words[5] == 32'd0) && (words[6] == 32'd0), $sformatf(
+            "code %0d: PEAK 0 and SECOND 0", words[0][12:8]));
+      check(!words[0][1], $sformatf("code %0d: DETECTED 0", words[0][12:8]));
+      check(!words[0][2], $sformatf("code %0d: FINE 0", words[0][12:8]));
+      check((words[4] == bin_start + 32'(words[0][20:16]) * bin_step) && (words[7][23:16] == 8'd0),
+            $sformatf("code %0d: Doppler is the bin word, fine bin 0", words[0][12:8]));
+      reg_write(R_RES_POP, 32'd0, 1'b0);
+      results = results + 1;
+      read_result(valid);
+    end
+    $fclose(fd);
+    check(results == table_count, $sformatf("one result per code (%0d)", results));
+    check(fine_starts == 0, $sformatf("the fine stage never started (%0d starts)", fine_starts));
+  endtask
+
   // Cold search from a valid ring: the cycle budget, then the NumPy check
   task automatic test_cold();
     load_table();
@@ -730,6 +773,31 @@ module tb_acq;
     check(value == 32'd0, "no published sums after reset");
     reg_read(R_CORR_DATA, value);
     check(value == 32'd0, "published sums read 0 while not valid");
+
+    // Writes to read-only registers answer OKAY and change nothing, writes to
+    // unmapped words answer SLVERR
+    reg_write(R_CORR_INDEX, 32'd7, 1'b0);
+    reg_write(R_CORR_DATA, 32'h1234_5678, 1'b0);
+    reg_read(R_CORR_INDEX, value);
+    check(value == 32'd7, "a write to ACQ_CORR_DATA leaves the index");
+    reg_read(R_CORR_DATA, value);
+    reg_read(R_CORR_INDEX, value);
+    check(value == 32'd8, "a read of ACQ_CORR_DATA after the write advances the index");
+    for (k = 0; k < 10; k = k + 1) begin
+      reg_write(R_STATUS + 12'(4 * k), 32'h1234_5678, 1'b0);
+    end
+    for (k = 0; k < 8; k = k + 1) begin
+      reg_write(R_RES_W0 + 12'(4 * k), 32'h1234_5678, 1'b0);
+    end
+    reg_write(R_CORR_INFO, 32'h1234_5678, 1'b0);
+    reg_read(R_CORR_INFO, value);
+    check(value == 32'd0, "a write to ACQ_CORR_INFO changes nothing");
+    reg_write(12'h028, 32'h1234_5678, 1'b1);
+    reg_write(12'h04C, 32'h1234_5678, 1'b1);
+    reg_write(12'h0A4, 32'h1234_5678, 1'b1);
+    reg_write(12'h0BC, 32'h1234_5678, 1'b1);
+    reg_write(12'h400, 32'h1234_5678, 1'b1);
+    reg_write(R_CORR_INDEX, 32'd0, 1'b0);
     reg_read(R_TBL + 12'(16 * entry0) + 12'h4, value);
     check(value == table_rows[4*0+1], "code table POLY reads back");
     reg_read(R_TBL + 12'(16 * entry0) + 12'h8, value);
@@ -1058,6 +1126,7 @@ module tb_acq;
       "corr", "acq_corr": cycles_max = CORR_CYCLES_MAX;
       "cold", "acq_cold": cycles_max = COLD_CYCLES_MAX;
       "ops", "acq_ops": cycles_max = OPS_CYCLES_MAX;
+      "zero", "acq_zero": cycles_max = ZERO_CYCLES_MAX;
       default: cycles_max = 0;
     endcase
 
@@ -1065,6 +1134,7 @@ module tb_acq;
       "corr", "acq_corr": test_corr();
       "cold", "acq_cold": test_cold();
       "ops", "acq_ops":   test_ops();
+      "zero", "acq_zero": test_zero();
       default: begin
         $error("unknown test %s", test_name);
         failures = failures + 1;
