@@ -338,8 +338,10 @@ void kap_acq_peak_find_u32(const uint32_t *sums, uint32_t *peak, int *tau, uint3
   }
 }
 
+// PEAK 0 never detects. A snapshot without energy gives PEAK = SECOND = 0, which the
+// ratio test alone would pass.
 int kap_acq_detect(uint32_t peak, uint32_t second, uint32_t threshold) {
-  return (uint64_t)peak * 256u >= (uint64_t)(threshold & 0xFFFFu) * second;
+  return peak > 0 && (uint64_t)peak * 256u >= (uint64_t)(threshold & 0xFFFFu) * second;
 }
 
 void kap_acq_code_phase(int tau, int length, uint32_t *chip, uint32_t *frac) {

@@ -41,6 +41,9 @@ static void test_fixed_point(void) {
   CHECK(kap_acq_detect(180, 100, 0x1CD) == 0 && kap_acq_detect(181, 100, 0x1CD) == 1,
         "threshold 1.80 between 1.80 and 1.81");
   CHECK(kap_acq_detect(5, 0, 0x1CD) == 1, "a zero second peak detects");
+  CHECK(kap_acq_detect(0, 0, 0x1CD) == 0 && kap_acq_detect(0, 0, 0) == 0,
+        "a snapshot without energy (PEAK 0, SECOND 0) detects nothing");
+  CHECK(kap_acq_detect(1, 0, 0xFFFF) == 1, "PEAK 1 over SECOND 0 detects at any threshold");
   end("fixed point");
 }
 

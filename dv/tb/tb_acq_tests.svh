@@ -103,6 +103,7 @@ import "DPI-C" function int kap_acq_dpi_search(
 import "DPI-C" function int kap_acq_dpi_search_best_bin();
 import "DPI-C" function int kap_acq_dpi_search_tau(input int bin);
 import "DPI-C" function real kap_acq_dpi_search_peak(input int bin);
+import "DPI-C" function real kap_acq_dpi_search_second(input int bin);
 import "DPI-C" function real kap_acq_dpi_search_sum(
   input int bin,
   input int tau
@@ -2488,6 +2489,509 @@ task automatic test_acq_handoff();
 endtask
 
 // ----------------------------------------------------------------------------
+// Handshakes at the bus ports. They are sampled halfway through the low phase, after the
+// host has driven at the falling edge and before the registered readies change, so that
+// neither races the sample. A handshake seen there completes at the next rising edge.
+int acq_aw_handshakes;
+int acq_w_handshakes;
+int acq_ar_handshakes;
+longint acq_aw_cycle;
+longint acq_w_cycle;
+longint acq_ar_cycle;
+
+always begin
+  @(negedge clk_core);
+  #(core_half / 2);
+  if (bus.awvalid && bus.awready) begin
+    acq_aw_handshakes++;
+    acq_aw_cycle = acq_core_cycles;
+  end
+  if (bus.wvalid && bus.wready) begin
+    acq_w_handshakes++;
+    acq_w_cycle = acq_core_cycles;
+  end
+  if (bus.arvalid && bus.arready) begin
+    acq_ar_handshakes++;
+    acq_ar_cycle = acq_core_cycles;
+  end
+end
+
+// ----------------------------------------------------------------------------
+// Writes to the read-only acquisition registers are answered OKAY and change nothing,
+// right after reset and again with a result at the head and published sums
+localparam int unsigned ACQ_PROBE_WORD = 32'h1234_5678;
+
+function automatic void acq_read_only_list(ref int unsigned list[$]);
+  list.delete();
+  for (int unsigned a = ACQ_STATUS; a <= ACQ_SNAP_INFO; a += 4) list.push_back(a);
+  for (int k = 0; k < 8; k++) list.push_back(ACQ_RES_W0 + 4 * k);
+  list.push_back(ACQ_CORR_INFO);
+endfunction
+
+// RING_VALID may rise at any time while the front end fills the ring
+function automatic int unsigned acq_read_only_mask(input int unsigned address);
+  return address == ACQ_STATUS ? 32'hFFFF_FFFD : 32'hFFFF_FFFF;
+endfunction
+
+task automatic acq_read_settings(output int unsigned values[10]);
+  for (int k = 0; k < 10; k++) host.read_reg(ACQ_IF + 4 * k, values[k]);
+endtask
+
+// A write to ACQ_CORR_DATA moves neither the index nor the sums. With valid sums a
+// read returns S[index] and moves the index on.
+task automatic acq_write_corr_data(input string what, input int unsigned address,
+                                   input bit valid, input int unsigned index,
+                                   input int unsigned want);
+  int unsigned first;
+  int unsigned again;
+  int resp;
+
+  host.write_reg(ACQ_CORR_INDEX, index);
+  host.read_reg(ACQ_CORR_DATA, first);
+  host.write_reg(ACQ_CORR_INDEX, index);
+  host.axi_write(address, ~first, 4'hF, resp);
+  if (resp != RESP_OKAY) begin
+    fail($sformatf(
+         "%s: write of 0x%08x to ACQ_CORR_DATA at 0x%04x got response %0d, expected OKAY",
+         what,
+         ~first,
+         address,
+         resp
+         ));
+  end
+  host.expect_reg(ACQ_CORR_INDEX, index, 32'hFFFF_FFFF, {
+                  what, ": ACQ_CORR_INDEX after a write to ACQ_CORR_DATA"});
+  host.read_reg(ACQ_CORR_DATA, again);
+  if (again != first || again != want) begin
+    fail($sformatf(
+         "%s: ACQ_CORR_DATA at index %0d read 0x%08x before a write and 0x%08x after it, expected 0x%08x",
+         what,
+         index,
+         first,
+         again,
+         want
+         ));
+  end
+  if (valid) begin
+    host.expect_reg(ACQ_CORR_INDEX, (index + 1) % 2048, 32'hFFFF_FFFF, {
+                    what, ": ACQ_CORR_INDEX after a read of ACQ_CORR_DATA"});
+  end
+endtask
+
+task automatic acq_read_only_pass(input string what, input bit valid, input int unsigned index,
+                                  input int unsigned want);
+  int unsigned ro[$];
+  int unsigned held[$];
+  int unsigned settings_before[10];
+  int unsigned settings_after[10];
+  int unsigned value;
+  int resp;
+  int unsigned wo[4] = '{ACQ_PUSH, ACQ_ABORT, ACQ_SAT_CLEAR, ACQ_RES_POP};
+  int unsigned unmapped[13] = '{
+      32'h3028,
+      32'h303C,
+      32'h304C,
+      32'h3078,
+      32'h307C,
+      32'h30A4,
+      32'h30AC,
+      32'h30BC,
+      32'h30C0,
+      32'h31FC,
+      32'h3400,
+      32'h3800,
+      32'h3FFC
+  };
+
+  acq_read_only_list(ro);
+  foreach (ro[k]) begin
+    host.read_reg(ro[k], value);
+    held.push_back(value);
+    if (!valid && (value & acq_read_only_mask(ro[k])) != 0)
+      fail($sformatf("%s: read-only 0x%04x reads 0x%08x, expected 0", what, ro[k], value));
+  end
+  acq_read_settings(settings_before);
+
+  // Every bit of each register is written inverted
+  foreach (ro[k]) begin
+    host.axi_write(ro[k], ~held[k], 4'hF, resp);
+    if (resp != RESP_OKAY) begin
+      fail($sformatf(
+           "%s: write of 0x%08x to read-only 0x%04x got response %0d, expected OKAY",
+           what,
+           ~held[k],
+           ro[k],
+           resp
+           ));
+    end
+    host.read_reg(ro[k], value);
+    if (((value ^ held[k]) & acq_read_only_mask(ro[k])) != 0) begin
+      fail($sformatf(
+           "%s: read-only 0x%04x read 0x%08x before a write and 0x%08x after it",
+           what,
+           ro[k],
+           held[k],
+           value
+           ));
+    end
+  end
+  acq_write_corr_data(what, ACQ_CORR_DATA, valid, index, want);
+  acq_write_corr_data({what, ", address bits [1:0] set"}, ACQ_CORR_DATA | 3, valid, index, want);
+
+  foreach (wo[k]) host.expect_reg(wo[k], 0, 32'hFFFF_FFFF, {what, ": write-only register reads 0"});
+  foreach (unmapped[k]) begin
+    host.axi_read(unmapped[k], value, resp);
+    if (resp != RESP_SLVERR || value != 0) begin
+      fail($sformatf(
+           "%s: read of unmapped 0x%04x got response %0d and 0x%08x, expected SLVERR and 0",
+           what,
+           unmapped[k],
+           resp,
+           value
+           ));
+    end
+    host.axi_write(unmapped[k], ACQ_PROBE_WORD, 4'hF, resp);
+    if (resp != RESP_SLVERR) begin
+      fail($sformatf(
+           "%s: write to unmapped 0x%04x got response %0d, expected SLVERR", what, unmapped[k], resp
+           ));
+    end
+  end
+
+  // Nothing moved, neither the registers written nor the settings
+  foreach (ro[k]) begin
+    host.read_reg(ro[k], value);
+    if (((value ^ held[k]) & acq_read_only_mask(ro[k])) != 0) begin
+      fail($sformatf(
+           "%s: read-only 0x%04x read 0x%08x before the writes and 0x%08x after them",
+           what,
+           ro[k],
+           held[k],
+           value
+           ));
+    end
+  end
+  acq_read_settings(settings_after);
+  foreach (settings_before[k]) begin
+    if (settings_after[k] != settings_before[k]) begin
+      fail($sformatf(
+           "%s: setting 0x%04x changed from 0x%08x to 0x%08x",
+           what,
+           ACQ_IF + 4 * k,
+           settings_before[k],
+           settings_after[k]
+           ));
+    end
+  end
+endtask
+
+task automatic test_acq_read_only_writes();
+  acq_settings_t s;
+  int tag;
+  int resp;
+  bit ok;
+  longint push_time;
+  longint done_time;
+  int unsigned info;
+  acq_words_t head;
+  acq_words_t results[$];
+  acq_outcome_t out;
+
+  acq_setup(10.0, 100.0, 0.5, 2.0, 40.0);
+  void'(kap_dpi_if_add_gps(11, 800.0, 321.7, 48.0, 1));
+  bring_up();
+
+  // The first access after reset
+  host.axi_write(ACQ_CORR_DATA, ACQ_PROBE_WORD, 4'hF, resp);
+  if (resp != RESP_OKAY) begin
+    fail($sformatf(
+         "after reset: write of 0x%08x to ACQ_CORR_DATA got response %0d, expected OKAY",
+         ACQ_PROBE_WORD,
+         resp
+         ));
+  end
+  host.expect_reg(ACQ_CORR_INDEX, 0, 32'hFFFF_FFFF,
+                  "after reset: ACQ_CORR_INDEX after a write to ACQ_CORR_DATA");
+  host.expect_reg(ACQ_CORR_DATA, 0, 32'hFFFF_FFFF,
+                  "after reset: ACQ_CORR_DATA after a write, with no published sums");
+  acq_read_only_pass("after reset", 1'b0, 37, 0);
+
+  // One code leaves a result at the head and publishes the sums of its best bin
+  acq_table_gps(0, 11);
+  s = acq_default_settings();
+  s.bin_count = 2;
+  s.bin_start = acq_doppler_word(500.0);
+  s.noncoh = 1;
+  acq_apply(s);
+  acq_push_ok(tag, "one code");
+  push_time = acq_push_time;
+  acq_wait_done(tag, 2_000_000, "one code", done_time);
+  acq_check_snapshot(acq_req[tag], 0, push_time, push_time + 6 * core_half, "one code", ok);
+  acq_read_head(head);
+  host.read_reg(ACQ_CORR_INFO, info);
+  if (!head[0][0] || !info[0]) begin
+    fail($sformatf(
+         "one code: no result (W0 0x%08x) or no published sums (ACQ_CORR_INFO 0x%08x)",
+         head[0],
+         info
+         ));
+  end
+
+  // The published sum at the peak index is the result's PEAK
+  acq_read_only_pass("with a result", 1'b1, head[7][10:0], head[5]);
+  acq_take_results(1, 100_000, "one code", results);
+  if (results.size() == 1) begin
+    foreach (head[k]) begin
+      if (results[0][k] != head[k]) begin
+        fail($sformatf(
+             "result word %0d read 0x%08x before the writes and 0x%08x after them",
+             k,
+             head[k],
+             results[0][k]
+             ));
+      end
+    end
+    acq_check_result(results[0], tag, 0, "one code", out);
+  end
+  acq_expect_queue_empty("one code");
+  result_detail = ", writes to read-only registers answered OKAY and ignored";
+  acq_finish();
+endtask
+
+// ----------------------------------------------------------------------------
+// A read accepted in the same cycle as a write of that register returns the value
+// before the write. The handshakes at the ports must show all three accepted together.
+task automatic acq_read_with_write(input int unsigned address, input int unsigned old_value,
+                                   input int unsigned new_value, input int unsigned mask,
+                                   input string what);
+  int aw_before = acq_aw_handshakes;
+  int w_before = acq_w_handshakes;
+  int ar_before = acq_ar_handshakes;
+  int write_resp;
+  int read_resp;
+  int unsigned seen;
+
+  fork
+    host.axi_write(address, new_value, 4'hF, write_resp);
+    host.axi_read(address, seen, read_resp);
+  join
+  if (acq_aw_handshakes != aw_before + 1 || acq_w_handshakes != w_before + 1 ||
+      acq_ar_handshakes != ar_before + 1) begin
+    fail($sformatf(
+         "%s: %0d AW, %0d W and %0d AR handshakes for one write and one read",
+         what,
+         acq_aw_handshakes - aw_before,
+         acq_w_handshakes - w_before,
+         acq_ar_handshakes - ar_before
+         ));
+  end else if (acq_aw_cycle != acq_ar_cycle || acq_w_cycle != acq_ar_cycle) begin
+    fail($sformatf(
+         "%s: AW accepted in cycle %0d, W in %0d and AR in %0d, not together",
+         what,
+         acq_aw_cycle,
+         acq_w_cycle,
+         acq_ar_cycle
+         ));
+  end
+  if (write_resp != RESP_OKAY || read_resp != RESP_OKAY) begin
+    fail($sformatf("%s: write got response %0d, read %0d", what, write_resp, read_resp));
+  end
+  if (seen != (old_value & mask)) begin
+    fail($sformatf(
+         "%s: read accepted with the write of 0x%08x to 0x%04x returned 0x%08x, expected the old value 0x%08x",
+         what,
+         new_value,
+         address,
+         seen,
+         old_value & mask
+         ));
+  end
+  host.expect_reg(address, new_value & mask, 32'hFFFF_FFFF, {what, ": read-back after the write"});
+endtask
+
+task automatic test_acq_read_during_write();
+  int unsigned table_init = ACQ_TBL + 16 * 3 + 8;
+  int unsigned imf_zero = 32'h4014;
+
+  acq_setup(10.0, 100.0, 0.5, 2.0, 5.0);
+  bring_up();
+
+  // Acquisition registers from their reset values, then from the value just written
+  acq_read_with_write(ACQ_IF, 0, 32'h0001_3001, 32'hFFFF_FFFF, "ACQ_IF");
+  acq_read_with_write(ACQ_IF, 32'h0001_3001, 32'hFEDC_BA98, 32'hFFFF_FFFF, "ACQ_IF again");
+  acq_read_with_write(ACQ_BIN_START, ACQ_BIN_START_RESET, 32'h0012_3456, 32'hFFFF_FFFF,
+                      "ACQ_BIN_START");
+  acq_read_with_write(ACQ_BIN_START, 32'h0012_3456, 32'hFFF0_0000, 32'hFFFF_FFFF,
+                      "ACQ_BIN_START again");
+  acq_read_with_write(ACQ_CODES, 0, 32'h8000_0101, 32'hFFFF_FFFF, "ACQ_CODES");
+  acq_read_with_write(ACQ_CODES, 32'h8000_0101, 32'h0000_0006, 32'hFFFF_FFFF, "ACQ_CODES again");
+  acq_read_with_write(table_init, 0, 32'h0155_02AA, 32'h03FF_03FF, "ACQ_TBL_INIT[3]");
+  acq_read_with_write(table_init, 32'h0155_02AA, 32'h02AA_0155, 32'h03FF_03FF,
+                      "ACQ_TBL_INIT[3] again");
+
+  // One register of each other range
+  acq_read_with_write(REG_STG_CODE_FRAC, 0, 32'h89AB_CDEF, 32'hFFFF_FFFF, "STG_CODE_FRAC");
+  acq_read_with_write(REG_STG_CODE_FRAC, 32'h89AB_CDEF, 32'h1357_9BDF, 32'hFFFF_FFFF,
+                      "STG_CODE_FRAC again");
+  acq_read_with_write(REG_LATCH_T_LO, 0, 32'h0246_8ACE, 32'hFFFF_FFFF, "LATCH_T_LO");
+  acq_read_with_write(REG_IRQ_ENABLE, 0, 32'h0000_2A55, 32'h0000_3FFF, "IRQ_ENABLE");
+  acq_read_with_write(REG_IRQ_ENABLE, 32'h0000_2A55, 0, 32'h0000_3FFF, "IRQ_ENABLE again");
+  acq_read_with_write(imf_zero, 32'h0000_4000, 32'h1234_2345, 32'hFFFF_FFFF, "IMF_N1_Z");
+  acq_read_with_write(imf_zero, 32'h1234_2345, 32'h0000_4000, 32'hFFFF_FFFF, "IMF_N1_Z again");
+
+  result_detail = ", 15 reads accepted with a write of the same register";
+  acq_finish();
+endtask
+
+// ----------------------------------------------------------------------------
+// A snapshot without energy has every sum at 0, so PEAK and SECOND are 0, no code is
+// detected and the fine stage does not run. With every sum tied, the best bin is bin 0
+// and the peak index 0. Every field is held to the model as well.
+task automatic acq_check_silent(input acq_settings_t s, input int tag, input string what);
+  acq_words_t results[$];
+  acq_outcome_t out;
+  int entry = 0;
+  int last_entry = -1;
+  int count = acq_count_bits(s.codes);
+  int model_bin;
+  int model_tau;
+  int model_peak;
+  int model_second;
+  int want_detected;
+  int unsigned info;
+  int unsigned sum;
+  int nonzero = 0;
+
+  if (kap_acq_dpi_snap_power() != 0) begin
+    fail($sformatf(
+         "%s: the stimulus gives the model a snapshot power of %0d, not 0",
+         what,
+         kap_acq_dpi_snap_power()
+         ));
+  end
+  acq_take_results(count, 200_000, what, results);
+  foreach (results[k]) begin
+    acq_words_t w = results[k];
+    string label;
+    while (entry < 32 && !s.codes[entry]) entry++;
+    label = $sformatf("%s, entry %0d", what, entry);
+    acq_check_result(w, tag, entry, what, out);
+
+    // The model's search of this entry is the last one run
+    model_bin = kap_acq_dpi_search_best_bin();
+    model_tau = kap_acq_dpi_search_tau(model_bin);
+    model_peak = int'(kap_acq_dpi_search_peak(model_bin));
+    model_second = int'(kap_acq_dpi_search_second(model_bin));
+    want_detected = kap_acq_dpi_detect(model_peak, model_second, int'(s.threshold));
+    if (w[0][1] != want_detected || w[0][2] != (want_detected && HAS_FINE_FREQ && s.options[0]) ||
+        w[5] != model_peak || w[6] != model_second) begin
+      fail($sformatf(
+           "%s: DETECTED %0d, FINE %0d, PEAK %0d, SECOND %0d, model %0d, %0d, %0d, %0d",
+           label,
+           w[0][1],
+           w[0][2],
+           w[5],
+           w[6],
+           want_detected,
+           want_detected && HAS_FINE_FREQ && s.options[0],
+           model_peak,
+           model_second
+           ));
+    end
+    if (w[0][20:16] != model_bin || w[7][10:0] != model_tau || w[7][23:16] != 0 ||
+        w[4] != s.bin_start + model_bin * s.bin_step) begin
+      fail($sformatf(
+           "%s: bin %0d, index %0d, fine bin %0d, Doppler word 0x%08x, model bin %0d, index %0d, fine bin 0, word 0x%08x",
+           label,
+           w[0][20:16],
+           w[7][10:0],
+           $signed(w[7][23:16]),
+           w[4],
+           model_bin,
+           model_tau,
+           s.bin_start + model_bin * s.bin_step
+           ));
+    end
+    last_entry = entry;
+    entry++;
+  end
+  if (results.size() != count) return;
+
+  // The published sums of the last code are all 0
+  host.read_reg(ACQ_CORR_INFO, info);
+  if (!info[0] || info[12:8] != last_entry[4:0] || info[31:24] != tag[7:0]) begin
+    fail($sformatf(
+         "%s: ACQ_CORR_INFO 0x%08x does not name entry %0d of request %0d",
+         what,
+         info,
+         last_entry,
+         tag
+         ));
+  end
+  host.write_reg(ACQ_CORR_INDEX, 0);
+  for (int t = 0; t < 2048; t++) begin
+    host.read_reg(ACQ_CORR_DATA, sum);
+    if (sum != 0) nonzero++;
+  end
+  if (nonzero != 0) fail($sformatf("%s: %0d of the 2,048 published sums are not 0", what, nonzero));
+endtask
+
+task automatic acq_run_silent(input acq_settings_t s, input string what);
+  int tag;
+  bit ok;
+  longint push_time;
+  longint done_time;
+
+  acq_apply(s);
+  acq_push_ok(tag, what);
+  push_time = acq_push_time;
+  acq_wait_done(tag, 2_000_000, what, done_time);
+  acq_check_snapshot(acq_req[tag], 0, push_time, push_time + 6 * core_half, what, ok);
+  if (ok) acq_check_silent(s, tag, what);
+endtask
+
+// No noise and no satellite, so every sample is (0, 0)
+task automatic test_acq_zero_snapshot();
+  acq_settings_t s;
+
+  acq_setup(10.0, 100.0, 0.5, 0.0, 40.0);
+  bring_up();
+  for (int e = 0; e < 4; e++) acq_table_gps(e, 5 * e + 2);
+  s = acq_default_settings();
+  s.codes = 32'h0000_000F;
+  s.bin_count = 2;
+  s.bin_start = acq_doppler_word(-500.0);
+  s.noncoh = 1;
+  s.threshold = ACQ_THRESHOLD_RESET;
+  s.options = 32'h1;
+  acq_run_silent(s, "zero input");
+  result_detail = ", four codes of a snapshot without energy, none detected";
+  acq_finish();
+endtask
+
+// Ordinary noise and a satellite, with an output shift so large that every resampled
+// sample rounds to 0
+task automatic test_acq_fe_shift_13();
+  acq_settings_t s;
+
+  acq_setup(10.0, 100.0, 0.5, 2.0, 40.0);
+  void'(kap_dpi_if_add_gps(6, 1200.0, 512.3, 48.0, 1));
+  bring_up();
+  acq_table_gps(0, 6);
+  acq_table_gps(1, 13);
+  s = acq_default_settings();
+  s.shift = 13;
+  s.codes = 32'h0000_0003;
+  s.bin_count = 2;
+  s.bin_start = acq_doppler_word(1000.0);
+  s.noncoh = 1;
+  s.options = 32'h1;
+  acq_run_silent(s, "shift 13");
+  result_detail = ", two codes behind ACQ_FE_SHIFT 13, snapshot power 0, none detected";
+  acq_finish();
+endtask
+
+// ----------------------------------------------------------------------------
 function automatic bit is_acq_test(input string name);
   return name.len() > 4 && name.substr(0, 3) == "acq_";
 endfunction
@@ -2508,6 +3012,10 @@ task automatic run_acq_test(input string name);
     "acq_code_table_in_use": test_acq_code_table_in_use();
     "acq_with_tracking": test_acq_with_tracking();
     "acq_handoff": test_acq_handoff();
+    "acq_read_only_writes": test_acq_read_only_writes();
+    "acq_read_during_write": test_acq_read_during_write();
+    "acq_zero_snapshot": test_acq_zero_snapshot();
+    "acq_fe_shift_13": test_acq_fe_shift_13();
     default: begin
       $display("FAIL %s seed %0d: no such test", name, seed);
       $error("unknown test");

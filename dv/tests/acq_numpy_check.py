@@ -144,7 +144,7 @@ def main():
     second = ref[distance > 2].max()
     check("PEAK", abs(dut_peak - ref[tau]) <= PEAK_TOL * ref[tau], f"NumPy {ref[tau]:.0f}, block {dut_peak}")
     check("SECOND", abs(dut_second - second) <= PEAK_TOL * ref[tau], f"NumPy {second:.0f}, block {dut_second}")
-    rule = dut_peak * 256 >= case["threshold"] * dut_second
+    rule = dut_peak > 0 and dut_peak * 256 >= case["threshold"] * dut_second
     check("detection rule on the block's peaks", dut_detected == rule, f"DETECTED {dut_detected}")
     ratio = ref[tau] * 256 / max(second, 1e-9) / case["threshold"]
     if abs(ratio - 1) > CLEAR:
