@@ -14,5 +14,9 @@ bind kap_bbp kap_top_chk #(
     .m_axis_tready(m_axis_tready),
     .m_axis_tdata(m_axis_tdata),
     .m_axis_tlast(m_axis_tlast),
-    .irq(irq)
+    .irq(irq),
+    .rec_valid(loop_rec_valid),
+    .rec_last(loop_rec_last),
+    .rec_channel(loop_rec_data[55:50]),
+    .meas_drop(u_host.meas_drop)
 );

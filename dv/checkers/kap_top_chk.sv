@@ -14,11 +14,16 @@ module kap_top_chk #(
     input logic m_axis_tready,
     input logic [63:0] m_axis_tdata,
     input logic m_axis_tlast,
-    input logic irq
+    input logic irq,
+    input logic rec_valid,
+    input logic rec_last,
+    input logic [5:0] rec_channel,
+    input logic meas_drop
 );
 
   localparam int GOLD_LEN = 1023;
   localparam int SINGLE_LEN = 511;
+  localparam int MARKS = 128;
 
   logic beat_fire;
   logic [2:0] beat_index;
@@ -81,6 +86,7 @@ module kap_top_chk #(
   logic [47:0] last_epoch[CHANNELS];
   logic [7:0] last_run[CHANNELS];
   logic [15:0] last_epochs[CHANNELS];
+  logic [31:0] last_inc[CHANNELS];
   logic [47:0] last_any_epoch;
   logic any_seen;
 
@@ -96,36 +102,81 @@ module kap_top_chk #(
       last_epoch[channel] <= epoch_sample;
       last_run[channel] <= run;
       last_epochs[channel] <= epochs;
+      last_inc[channel] <= code_inc;
       any_seen <= 1'b1;
       last_any_epoch <= epoch_sample;
     end
   end
 
+  // Records dropped at a full measurement FIFO. A drop is seen at the writer while
+  // older records of the channel may still wait in the FIFO, so the mark travels
+  // with the channel's next record taken, in FIFO order, and reaches the checks when
+  // that record leaves. The FIFO holds at most 64 records, so the marks never wrap
+  // onto one still waiting.
+  logic writer_first;
+  logic record_taken;
+  logic [CHANNELS-1:0] drop_pending;
+  logic [MARKS-1:0] drop_marks;
+  logic [$clog2(MARKS)-1:0] taken_count;
+  logic [$clog2(MARKS)-1:0] done_count;
+  logic follows_drop;
+
+  assign record_taken = rec_valid && writer_first && !meas_drop;
+
+  always_ff @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      writer_first <= 1'b1;
+      drop_pending <= '0;
+      drop_marks <= '0;
+      taken_count <= '0;
+      done_count <= '0;
+    end else begin
+      if (rec_valid) writer_first <= rec_last;
+      if (meas_drop && int'(rec_channel) < CHANNELS) drop_pending[rec_channel] <= 1'b1;
+      if (record_taken && int'(rec_channel) < CHANNELS) begin
+        drop_marks[taken_count] <= drop_pending[rec_channel];
+        drop_pending[rec_channel] <= 1'b0;
+      end
+      if (record_taken) taken_count <= taken_count + 1'b1;
+      if (record_done) done_count <= done_count + 1'b1;
+    end
+  end
+
+  assign follows_drop = drop_marks[done_count];
+
   logic known;
   logic same_run;
   logic [47:0] delta;
-  logic [63:0] span_gold;
-  logic [63:0] span_single;
-  logic [63:0] covered;
+  logic [15:0] counter_step;
+  logic [79:0] span_gold;
+  logic [79:0] span_single;
+  logic [79:0] covered;
   logic contiguous;
   logic counter_ok;
 
   assign known = int'(channel) < CHANNELS && seen[channel];
   assign same_run = known && run == last_run[channel] && !first;
   assign delta = known ? epoch_sample - last_epoch[channel] : '0;
-  assign span_gold = 64'(GOLD_LEN) << 32;
-  assign span_single = 64'(SINGLE_LEN) << 32;
-  assign covered = 64'(delta) * 64'(code_inc);
+  assign counter_step = epochs - last_epochs[channel];
+  assign span_gold = 80'(GOLD_LEN) << 32;
+  assign span_single = 80'(SINGLE_LEN) << 32;
+  assign covered = 80'(delta) * 80'(code_inc);
 
-  // A full dump from one epoch to the next covers L chips: L x 2^32 lies within one
-  // increment either side of delta x inc
-  function automatic logic spans(input logic [63:0] span, input logic [63:0] amount,
-                                 input logic [31:0] inc);
-    return amount + 64'(inc) > span && amount <= span + 64'(inc);
+  // A full dump starts at chip 0 with the fraction f0 carried over its first epoch,
+  // which is below the previous dump's increment, and ends at the first sample that
+  // reaches L chips: L x 2^32 - f0 <= delta x inc < L x 2^32 - f0 + inc. A landing
+  // can lower the increment at that epoch, so f0 may exceed the dump's own.
+  function automatic logic spans(input logic [79:0] span, input logic [79:0] amount,
+                                 input logic [31:0] inc, input logic [31:0] carried);
+    return amount + 80'(carried) > span && amount < span + 80'(inc);
   endfunction
 
-  assign contiguous = spans(span_gold, covered, code_inc) || spans(span_single, covered, code_inc);
-  assign counter_ok = first ? epochs == 16'd1 : epochs == last_epochs[channel] + 16'd1;
+  assign contiguous = spans(span_gold, covered, code_inc, last_inc[channel]) ||
+      spans(span_single, covered, code_inc, last_inc[channel]);
+
+  // Dropped records of the run took their epochs with them
+  assign counter_ok = first ? epochs == 16'd1 :
+      follows_drop ? counter_step > 16'd1 : counter_step == 16'd1;
 
   // Outputs held low in reset. Checked from the second edge in reset: a flop that
   // starts from a random state with its reset already low clears only at an edge,
@@ -151,32 +202,42 @@ module kap_top_chk #(
   a_epoch_advances :
   assert property (@(posedge clk_core) disable iff (!check_n)
       record_done && known |-> epoch_sample > last_epoch[channel])
-  else $error("channel %0d epoch 0x%0h after 0x%0h", channel, epoch_sample, last_epoch[channel]);
+  else
+    $error(
+        "channel %0d epoch 0x%0h after 0x%0h", channel, epoch_sample, $sampled(last_epoch[channel])
+    );
 
   a_epoch_counter :
   assert property (@(posedge clk_core) disable iff (!check_n)
       record_done && (same_run || first) |-> counter_ok)
-  else $error("channel %0d epoch counter %0d after %0d", channel, epochs, last_epochs[channel]);
+  else
+    $error(
+        "channel %0d epoch counter %0d after %0d", channel, epochs, $sampled(last_epochs[channel])
+    );
 
+  // After a drop the run's first record may be among those lost
   a_new_run_first :
   assert property (@(posedge clk_core) disable iff (!check_n)
-      record_done && known && run != last_run[channel] |-> first)
+      record_done && known && run != last_run[channel] |->
+      first || follows_drop && epochs > 16'd1)
   else $error("channel %0d run %0d begins without the first flag", channel, run);
 
   a_start_after_stop :
   assert property (@(posedge clk_core) disable iff (!check_n)
-      record_done && known && last_stop[channel] |-> first && partial)
+      record_done && known && last_stop[channel] |->
+      (follows_drop ? run != last_run[channel] : first && partial))
   else $error("channel %0d record after its stop is not a start", channel);
 
   // Consecutive dumps of a channel are contiguous in sample count
   a_contiguous :
   assert property (@(posedge clk_core) disable iff (!check_n)
-      record_done && known && !last_stop[channel] && !partial && !loss |-> contiguous)
+      record_done && known && !follows_drop && !last_stop[channel] && !partial && !loss |->
+      contiguous)
   else
     $error(
         "channel %0d dump of %0d samples at increment 0x%08x is not one code period",
         channel,
-        delta,
+        $sampled(delta),
         code_inc
     );
 
@@ -186,7 +247,9 @@ module kap_top_chk #(
       record_done && any_seen |-> epoch_sample[47:3] >= last_any_epoch[47:3])
   else
     $error(
-        "record for block 0x%0h after one for block 0x%0h", epoch_sample[47:3], last_any_epoch[47:3]
+        "record for block 0x%0h after one for block 0x%0h",
+        epoch_sample[47:3],
+        $sampled(last_any_epoch[47:3])
     );
 
 endmodule

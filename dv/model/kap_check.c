@@ -126,6 +126,16 @@ typedef struct {
   int carrier;
 } drop_event;
 
+// A record that the test made the measurement FIFO drop: dump number 'dump' of a
+// channel since the segment began, dropped somewhere in [t_from, t_to]
+typedef struct {
+  int64_t t_from;
+  int64_t t_to;
+  int segment;
+  int ch;
+  int dump;
+} lost_record;
+
 typedef struct {
   int type;
   int lo;
@@ -234,6 +244,9 @@ static struct {
   dut_record *rec;
   int nrec;
   int cap_rec;
+  lost_record *lost;
+  int nlost;
+  int cap_lost;
   uint64_t (*expected)[8];
   uint8_t *expected_valid;
   latch_arm *arms;
@@ -318,6 +331,7 @@ void kap_m_begin(int channels, int has_glonass, int has_fine, int64_t latency_ps
   free(M.drops);
   free(M.axi);
   free(M.rec);
+  free(M.lost);
   free(M.expected);
   free(M.expected_valid);
   free(M.arms);
@@ -575,6 +589,16 @@ void kap_m_record(int64_t t, const uint64_t beat[8]) {
   r->segment = 0;
 }
 
+void kap_m_record_lost(int64_t t_from, int64_t t_to, int ch, int dump) {
+  GROW(M.lost, M.nlost, M.cap_lost, lost_record);
+  lost_record *l = &M.lost[M.nlost++];
+  l->t_from = t_from;
+  l->t_to = t_to;
+  l->segment = 0;
+  l->ch = ch;
+  l->dump = dump;
+}
+
 uint64_t kap_m_fed_samples(void) { return M.fed_samples; }
 int kap_m_pack_phase(void) { return M.pack_count + imf_fill(); }
 uint64_t kap_m_dumps_expected(void) { return M.dumps_expected; }
@@ -799,6 +823,20 @@ static int segment_of(int64_t t) {
   return 0;
 }
 
+// Declared lost records of a channel among its first 'dumps' dumps
+static int records_lost(int segment, int ch, int dumps) {
+  int n = 0;
+  for (int k = 0; k < M.nlost; k++) {
+    const lost_record *l = &M.lost[k];
+    if (l->segment == segment && l->ch == ch && l->dump < dumps) n++;
+  }
+  return n;
+}
+
+static int record_lost(int segment, int ch, int dump) {
+  return records_lost(segment, ch, dump + 1) > records_lost(segment, ch, dump);
+}
+
 static int in_reset(int64_t t) {
   for (int s = 1; s < M.nseg; s++) {
     if (t >= M.seg[s - 1].end && t < M.seg[s].start) return 1;
@@ -873,6 +911,8 @@ static int search_emit(void *context, int type, const void *payload) {
   uint64_t want[8];
   kap_dump_pack(d, want);
   if (S->report) M.dumps_expected++;
+  if (record_lost(S->segment, S->ch, index)) return 0;
+  index -= records_lost(S->segment, S->ch, index);
 
   if (index >= S->nrec) {
     if (block->fed_time >= S->truncate_time) {
@@ -1002,7 +1042,8 @@ static int dfs(chan_search *S, int e, const kap_chan *in, int position) {
   if (e == S->nev) {
     S->msg[0] = 0;
     int failed = advance(S, &st, position, S->end);
-    if (!failed && (int)st.dumps < S->nrec) {
+    int recorded = (int)st.dumps - records_lost(S->segment, S->ch, (int)st.dumps);
+    if (!failed && recorded < S->nrec) {
       snprintf(S->msg, sizeof S->msg, "channel %d: %d records but the model closed %u dumps",
                S->ch, S->nrec, st.dumps);
       failed = 1;
@@ -1072,9 +1113,16 @@ static void replay(chan_search *S, const int *path) {
     position = b;
   }
   advance(S, &st, position, S->end);
-  if ((int)st.dumps < S->nrec) {
+  if ((int)st.dumps - records_lost(S->segment, S->ch, (int)st.dumps) < S->nrec) {
     message(1, "channel %d segment %d: %d records but the model closed %u dumps", S->ch,
             S->segment, S->nrec, st.dumps);
+  }
+  for (int k = 0; k < M.nlost; k++) {
+    const lost_record *l = &M.lost[k];
+    if (l->segment == S->segment && l->ch == S->ch && l->dump >= (int)st.dumps) {
+      message(1, "channel %d: the record of dump %d is declared lost but the model closed %u dumps",
+              S->ch, l->dump, st.dumps);
+    }
   }
   if (S->truncated) {
     message(0, "channel %d: %d dumps closed just before a core reset had no record", S->ch,
@@ -1823,6 +1871,9 @@ static void check_irq_read(const axi_event *r, const axi_event *sorted, int coun
     const kap_block *b = &M.blocks[M.late_blocks[k]];
     if (b->segment == segment) EVENT(IRQ_START_LATE, b->fed_time, b->fed_time + M.latency);
   }
+  for (int k = 0; k < M.nlost; k++) {
+    if (M.lost[k].segment == segment) EVENT(IRQ_MEAS_DROP, M.lost[k].t_from, M.lost[k].t_to);
+  }
   for (int k = 0; k < M.narms; k++) {
     const latch_arm *a = &M.arms[k];
     if (a->segment != segment) continue;
@@ -1968,6 +2019,7 @@ static void check_global_read(const axi_event *r, int lo, int hi, uint32_t *coun
 int kap_m_check(void) {
   // Segments of the stream
   for (int k = 0; k < M.nrec; k++) M.rec[k].segment = segment_of(M.rec[k].t);
+  for (int k = 0; k < M.nlost; k++) M.lost[k].segment = segment_of(M.lost[k].t_from);
   free(M.expected);
   free(M.expected_valid);
   M.expected = (uint64_t(*)[8])calloc((size_t)(M.nrec ? M.nrec : 1), sizeof(uint64_t[8]));
@@ -2094,8 +2146,20 @@ int kap_m_check(void) {
       want = latch_lo;
     } else if (e->addr == REG_LATCH_T_HI) {
       want = latch_hi;
-    } else if (e->addr == REG_DUMP_DROPS || e->addr == REG_MEAS_DROPS) {
+    } else if (e->addr == REG_DUMP_DROPS) {
       want = 0;
+    } else if (e->addr == REG_MEAS_DROPS) {
+      // A read while declared drops may be happening is not compared
+      int uncertain = 0;
+      for (int l = 0; l < M.nlost; l++) {
+        if (M.lost[l].segment != segment) continue;
+        if (M.lost[l].t_to < e->t_a) {
+          want++;
+        } else if (M.lost[l].t_from <= e->t_b) {
+          uncertain = 1;
+        }
+      }
+      if (uncertain) continue;
     } else {
       known = 0;
     }

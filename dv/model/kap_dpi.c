@@ -148,6 +148,10 @@ void kap_dpi_record(long long t, long long b0, long long b1, long long b2, long 
   kap_m_record(t, beat);
 }
 
+void kap_dpi_record_lost(long long t_from, long long t_to, int ch, int dump) {
+  kap_m_record_lost(t_from, t_to, ch, dump);
+}
+
 int kap_dpi_check(void) { return kap_m_check(); }
 int kap_dpi_message_count(void) { return kap_m_message_count(); }
 const char *kap_dpi_message(int index) { return kap_m_message(index); }

@@ -291,6 +291,8 @@ void kap_m_core_resume(int64_t t);
 void kap_m_write(int64_t t_a, int64_t t_b, uint32_t addr, uint32_t data, uint32_t strb, int resp);
 void kap_m_read(int64_t t_a, int64_t t_b, uint32_t addr, uint32_t data, int resp);
 void kap_m_record(int64_t t, const uint64_t beat[8]);
+// The record of a channel's dump (counted from 0 in the segment) was dropped in [t_from, t_to]
+void kap_m_record_lost(int64_t t_from, int64_t t_to, int ch, int dump);
 int kap_m_check(void);
 int kap_m_message_count(void);
 const char *kap_m_message(int index);

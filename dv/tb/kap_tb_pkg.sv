@@ -332,6 +332,12 @@ package kap_tb_pkg;
     input longint b6,
     input longint b7
   );
+  import "DPI-C" function void kap_dpi_record_lost(
+    input longint t_from,
+    input longint t_to,
+    input int ch,
+    input int dump
+  );
   import "DPI-C" function int kap_dpi_check();
   import "DPI-C" function int kap_dpi_message_count();
   import "DPI-C" function string kap_dpi_message(input int index);

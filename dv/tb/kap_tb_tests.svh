@@ -1155,6 +1155,106 @@ task automatic test_loop_late_silent();
 endtask
 
 // ----------------------------------------------------------------------------
+// The stream is held from before the first epoch, so the 64 first records fill
+// the FIFO to its 512 beats. Six beats then leave, and every record of the second
+// epoch meets 506 held beats and is dropped whole.
+task automatic test_meas_drop_full_fifo();
+  int unsigned inc = 32'h1FFF_FF00;
+  longint t0;
+  longint period;
+  longint t_from;
+  longint t_to;
+  int passed_through = 0;
+
+  test_setup(16.0, 160.0, 4.0, 2.0, 12.0);
+  void'(kap_dpi_if_add_gps(3, 500.0, 10.0, 50.0, 0));
+  if (CHANNELS != 64 || !host.fast_glonass) fail("needs 64 channels and the 511-chip code");
+  bring_up();
+  period = longint'(host.fast_len) * 8;
+  t0 = align8(host.now_count() + 6000);
+  stream_credit = 0;
+  for (int c = 0; c < CHANNELS; c++) host.start_fast(c, random_carrier(), inc, 0, 0, t0);
+
+  host.wait_count(t0 + period + 2000);
+  host.expect_reg(REG_MEAS_LEVEL, 512, 32'hFFFF_FFFF, "first records held in a full FIFO");
+  stream_credit = 6;
+  wait (stream_credit == 0);
+  host.core_wait(8);
+  host.expect_reg(REG_MEAS_LEVEL, 506, 32'hFFFF_FFFF, "six beats taken");
+  t_from = $time;
+
+  // Every channel loses its second dump's record
+  host.wait_count(t0 + 2 * period + 2000);
+  t_to = $time;
+  for (int c = 0; c < CHANNELS; c++) kap_dpi_record_lost(t_from, t_to, c, 1);
+  host.expect_reg(REG_MEAS_DROPS, CHANNELS, 32'hFFFF_FFFF, "second records dropped");
+  host.expect_reg(REG_MEAS_LEVEL, 506, 32'hFFFF_FFFF, "FIFO unchanged by the drops");
+  stream_credit = -1;
+
+  host.wait_count(t0 + 4 * period + 500);
+  quiesce();
+  drain_stream();
+  foreach (records[k]) begin
+    longint e = rec_epoch_sample(records[k][1]);
+    if (e > t0 + period + period / 2 && e < t0 + 2 * period + period / 2) passed_through++;
+  end
+  if (passed_through != 0) fail($sformatf("%0d second-epoch records came through", passed_through));
+  meas_drops_expected = CHANNELS;
+  result_detail = $sformatf(", %0d records dropped at the full FIFO", CHANNELS);
+  finish_test();
+endtask
+
+// ----------------------------------------------------------------------------
+// A reconfigure without a jump lowers the increment at an epoch whose carried
+// fraction lies between the new and the old increment, so the first dump under the
+// new increment is one sample shorter than the later ones
+task automatic test_landing_lower_increment();
+  longint span = longint'(SINGLE_LEN) << 32;
+  int unsigned inc_new = int'(span / 4543);
+  int unsigned inc_old = inc_new + inc_new / 64;
+  int unsigned carried = (inc_old + inc_new) / 2;
+  int lead = 2400;
+  longint start_phase;
+  longint t_start;
+  longint epoch;
+  longint previous = -1;
+  bit found = 1'b0;
+
+  test_setup(16.0, 160.0, 4.0, 2.0, 12.0);
+  void'(kap_dpi_if_add_gps(3, 500.0, 10.0, 50.0, 0));
+  if (!host.fast_glonass) fail("needs the 511-chip code");
+  bring_up();
+  start_phase = span + longint'(carried) - longint'(lead) * longint'(inc_old);
+  t_start = align8(host.now_count() + 3000);
+  epoch = t_start + lead;
+  host.start_fast(0, random_carrier(), inc_old, int'(start_phase >> 32), start_phase[31:0],
+                  t_start);
+
+  host.wait_count(t_start + 200);
+  host.stage_direct(host.fast_glonass, host.fast_prn, random_carrier(), inc_new, 0, 0, 0);
+  host.commit_expect(0, KIND_RECONF, RESP_OKAY, "reconfigure to the lower increment");
+  if (host.now_count() + 200 > epoch) fail("reconfigure written too close to the landing epoch");
+  host.wait_count(epoch + 4 * 4544 + 500);
+
+  foreach (records[k]) begin
+    if (rec_channel(records[k][0]) != 0) continue;
+    if (records[k][0][49] && !records[k][0][48]) begin
+      found = 1'b1;
+      if (previous != epoch || rec_epoch_sample(records[k][1]) - previous != 4542 ||
+          records[k][3][31:0] != inc_new) begin
+        fail($sformatf("first dump after the landing: epoch 0x%0h after 0x%0h, increment 0x%08x",
+                       rec_epoch_sample(records[k][1]), previous, records[k][3][31:0]));
+      end
+    end
+    previous = rec_epoch_sample(records[k][1]);
+  end
+  if (!found) fail("no record of the reconfigured run");
+  result_detail = $sformatf(", first dump of 4542 samples at increment 0x%08x after 0x%08x",
+                            inc_new, inc_old);
+  finish_test();
+endtask
+
+// ----------------------------------------------------------------------------
 task automatic run_test(input string name);
   case (name)
     "one_channel": test_one_channel();
@@ -1178,6 +1278,8 @@ task automatic run_test(input string name);
     "reconfig_same_cycle_epoch": test_reconfig_same_cycle_epoch();
     "two_writes_one_epoch": test_two_writes_one_epoch();
     "loop_late_silent": test_loop_late_silent();
+    "meas_drop_full_fifo": test_meas_drop_full_fifo();
+    "landing_lower_increment": test_landing_lower_increment();
     default: begin
       $display("FAIL %s seed %0d: no such test", name, seed);
       $error("unknown test");

@@ -122,10 +122,12 @@ module tb_top #(
     else $display("[%0t] ERROR %s", $time, text);
   endfunction
 
-  // Measurement stream sink with seeded random backpressure
+  // Measurement stream sink with seeded random backpressure. A test can hold the
+  // stream and let a counted number of beats through (stream_credit, -1 when free).
   int ready_percent = 80;
   int stall_percent = 1;
   int stall_left;
+  int stream_credit = -1;
   logic [63:0] beats[8];
   int beat_index;
   record_t records[$];
@@ -134,6 +136,8 @@ module tb_top #(
     if (!rst_core_n) begin
       m_axis_tready = 1'b0;
       stall_left = 0;
+    end else if (stream_credit >= 0) begin
+      m_axis_tready = stream_credit > 0;
     end else if (stall_left > 0) begin
       m_axis_tready = 1'b0;
       stall_left--;
@@ -149,6 +153,7 @@ module tb_top #(
     if (!rst_core_n) begin
       beat_index = 0;
     end else if (m_axis_tvalid && m_axis_tready) begin
+      if (stream_credit > 0) stream_credit--;
       beats[beat_index] = m_axis_tdata;
       if (m_axis_tlast != (beat_index == 7)) begin
         fail($sformatf("tlast %0d on beat %0d of a record", m_axis_tlast, beat_index));
@@ -348,6 +353,7 @@ module tb_top #(
 
   // Closing checks, the scoreboard and the one result line
   string result_detail;
+  int unsigned meas_drops_expected;
 
   // The model reports a phase reversal in the fine dumps of the last fine result it
   // checked, which is a data-bit flip inside the fine-frequency window
@@ -369,7 +375,7 @@ module tb_top #(
     host.read_reg(REG_IRQ_STATUS, value);
     host.read_reg(REG_LATCH_STATUS, value);
     host.expect_reg(REG_DUMP_DROPS, 0, 32'hFFFF_FFFF, "no dump dropped");
-    host.expect_reg(REG_MEAS_DROPS, 0, 32'hFFFF_FFFF, "no record dropped");
+    host.expect_reg(REG_MEAS_DROPS, meas_drops_expected, 32'hFFFF_FFFF, "MEAS_DROPS at the end");
     for (int ch = 0; ch < CHANNELS; ch++) host.read_reg(ch_status_addr(ch), value);
 
     model_errors = kap_dpi_check();
