@@ -17,7 +17,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 PYTHON    ?= python3
 
-.PHONY: all lint formal test test-model test-unit test-top test-verilator coverage elab synth synth-builds pnr eqcheck gate-sim mutants clean
+.PHONY: all lint formal test test-model test-runner test-unit test-top test-verilator coverage elab synth synth-builds pnr eqcheck gate-sim mutants clean
 
 all: lint test elab
 
@@ -42,13 +42,20 @@ lint: | $(BUILD)
 	  $(SLANG) --quiet --top kap_bbp $$p -f rtl/kap_bbp.f $(CHECKERS) || exit 1; \
 	done
 
-# Tests: model self-test and unit testbenches, then the top-level regression on the
-# simulator beside the Verilator runs of the same testbench
-test: test-model test-unit
+# Tests: model self-test, the runner's check of known runs and unit testbenches, then
+# the top-level regression on the simulator beside the Verilator runs of the same
+# testbench
+test: test-model test-runner test-unit
 	$(MAKE) -j2 test-top test-verilator
 
 test-model: | $(BUILD)
 	$(MAKE) -C dv/model selftest BUILD=$(abspath $(BUILD))
+
+# A run listed as known must fail as listed: copies of a short run that fail otherwise
+# must fail the runner
+test-runner: | $(BUILD)
+	$(PYTHON) dv/tests/known_check.py --sim "$(SIM_COMPILE) $(SIM_CACHE)" --random "$(SIM_RANDOM)" \
+	  --build $(BUILD) --jobs $(JOBS)
 
 test-unit: | $(BUILD)
 	$(PYTHON) dv/run_tests.py --sim "$(SIM_COMPILE) $(SIM_CACHE)" --random "$(SIM_RANDOM)" --build $(BUILD) --jobs $(JOBS) dv/tests/cases/units.list

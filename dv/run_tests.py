@@ -36,11 +36,18 @@ def seed_number(name):
     return int(hashlib.sha256(name.encode()).hexdigest()[:7], 16) + 1
 
 
+def error_pattern(text, where):
+    try:
+        return re.compile(text)
+    except re.error as error:
+        sys.exit(f"{where}: errors= is no regular expression: {error}")
+
+
 def parse_list(path, marks=None, swaps=None):
     """Runs of a list. "include FILE" reads another list (relative to this one),
-    "known NAME BUILD SEED REASON" marks a run of an included list as a known failure,
-    and "instead NAME BUILD SEED VARIANT REASON" drops a run of an included list in
-    favour of the listed run or runs named VARIANT."""
+    "known NAME BUILD SEED [errors=REGEX] REASON" marks a run of an included list as a
+    known failure, and "instead NAME BUILD SEED VARIANT REASON" drops a run of an
+    included list in favour of the listed run or runs named VARIANT."""
     runs = []
     marks = {} if marks is None else marks
     swaps = {} if swaps is None else swaps
@@ -60,9 +67,15 @@ def parse_list(path, marks=None, swaps=None):
                                             "used": False}
                 continue
             if words[0] == "known":
-                if len(words) < 5:
-                    sys.exit(f"{path}:{number}: expected known, name, build, seed, reason")
-                marks[tuple(words[1:4])] = {"where": f"{path}:{number}", "used": False}
+                where = f"{path}:{number}"
+                patterns = [w.split("=", 1)[1] for w in words[4:] if w.startswith("errors=")]
+                reason = [w for w in words[4:] if not w.startswith("errors=")]
+                if len(words) < 5 or not reason or len(patterns) > 1:
+                    sys.exit(f"{where}: expected known, name, build, seed, "
+                             "errors= at most once, reason")
+                marks[tuple(words[1:4])] = {
+                    "where": where, "used": False,
+                    "errors": error_pattern(patterns[0], where) if patterns else None}
                 continue
             if len(words) < 5:
                 sys.exit(f"{path}:{number}: expected name, file list, top, build, seed")
@@ -73,6 +86,7 @@ def parse_list(path, marks=None, swaps=None):
                 "build": words[3],
                 "seed": words[4],
                 "known": False,
+                "errors": None,
                 "random": False,
                 "timeout": 900,
                 "duration": None,
@@ -84,6 +98,8 @@ def parse_list(path, marks=None, swaps=None):
             for word in words[5:]:
                 if word == "known":
                     run["known"] = True
+                elif word.startswith("errors="):
+                    run["errors"] = error_pattern(word.split("=", 1)[1], f"{path}:{number}")
                 elif word.startswith("random="):
                     run["random"] = word.split("=", 1)[1]
                 elif word.startswith("timeout="):
@@ -94,11 +110,14 @@ def parse_list(path, marks=None, swaps=None):
                     run["params"].append(word)
                 else:
                     run["args"].append(word)
+            if run["errors"] and not run["known"]:
+                sys.exit(f"{path}:{number}: errors= names the failure of a known run only")
             runs.append(run)
     for run in runs:
         mark = marks.get((run["name"], run["build"], run["seed"]))
         if mark:
             run["known"] = True
+            run["errors"] = mark["errors"] or run["errors"]
             mark["used"] = True
     return runs
 
@@ -139,6 +158,52 @@ def judge(code, log):
         return "failure reported"
     if not re.search(r"\bPASS\b", log):
         return "no PASS line"
+    return None
+
+
+# The top-level testbench ends a failed run with one summary line and one $error of its
+# own. Its checks print "[time] ERROR text", the model's messages are "[model] ERROR
+# text" and the simulators' own errors are "ERROR: file:line: text" and "%Error: ...".
+SUMMARY = re.compile(r"^FAIL \S+ seed \d+: .* \((\d+) testbench, (\d+) model, "
+                     r"(\d+) scoreboard errors\)$", re.M)
+RESULT = re.compile(r"^\s*(PASS|FAIL)\b.*$", re.M)
+SIMULATOR_ERROR = re.compile(r"^(?:\s*ERROR\b|.*%Error|.*\$error|.*Assertion failed).*$", re.M)
+OWN_ERROR = re.compile(r"^(\[[^]]*\] )?(ERROR|%Error): \S+:\d+: "
+                       r"(Assertion failed in \S+: )?test failed$")
+TESTBENCH_ERROR = re.compile(r"^\[\d+\] ERROR (.*)$", re.M)
+MODEL_ERROR = re.compile(r"^\[model\] ERROR\b", re.M)
+
+
+def unlisted_failure(code, log, errors):
+    """Why a failed run of a known issue did not fail as listed, or None. A known run
+    must run to its end and fail on testbench checks alone, each matching errors= where
+    the list gives it: no model or scoreboard error, no assertion or other simulator
+    error, no time-out and no crash. A log that does not read this way is refused."""
+    if code is None:
+        return "time-out"
+    if code not in (0, 1):
+        return f"exit {code}"
+    results = RESULT.findall(log)
+    summary = SUMMARY.search(log)
+    if len(results) != 1 or not summary:
+        return "no testbench error summary"
+    testbench, model, scoreboard = (int(n) for n in summary.groups())
+    if model or MODEL_ERROR.search(log):
+        return f"{max(model, len(MODEL_ERROR.findall(log)))} model errors"
+    if scoreboard:
+        return f"{scoreboard} scoreboard errors"
+    simulator = SIMULATOR_ERROR.findall(log)
+    others = [line for line in simulator if not OWN_ERROR.match(line.strip())]
+    if others:
+        return f"simulator error: {others[0].strip()}"
+    if len(simulator) != 1:
+        return f"{len(simulator)} $error lines of the testbench, not one"
+    lines = TESTBENCH_ERROR.findall(log)
+    if testbench == 0 or len(lines) != testbench:
+        return f"{len(lines)} testbench error lines for {testbench} counted"
+    for line in lines:
+        if errors and not errors.search(line):
+            return f"testbench error not listed: {line}"
     return None
 
 
@@ -195,7 +260,7 @@ def run_verilator(run, options, binaries):
     os.makedirs(folder, exist_ok=True)
     binary, error = binaries[build_key(run)]
     if error:
-        return label, run, error, 0.0
+        return label, run, "FAIL", error, 0.0
     command = [os.path.abspath(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
                "+verilator+error+limit+100", f"+SEED={seed}", f"+TEST={run['name']}"] + run["args"]
     command += [f"+verilator+coverage+file+{os.path.abspath(folder)}/coverage.dat"]
@@ -220,12 +285,18 @@ def execute(run, label, folder, command):
     with open(os.path.join(folder, "log"), "w") as handle:
         handle.write(log)
     verdict = "time-out" if code is None else judge(code, log)
-    return label, run, verdict, time.time() - start
+    state = "PASS" if verdict is None else "FAIL"
+    if verdict and run["known"]:
+        unlisted = unlisted_failure(code, log, run["errors"])
+        if unlisted is None:
+            state = "KNOWN"
+        elif unlisted != verdict:
+            verdict = f"{verdict}, not the listed failure: {unlisted}"
+    return label, run, state, verdict, time.time() - start
 
 
 def report(outcome, results):
-    label, run, verdict, seconds = outcome
-    state = "PASS" if verdict is None else ("KNOWN" if run["known"] else "FAIL")
+    label, run, state, verdict, seconds = outcome
     print(f"{state:5} {label:60} {seconds:7.1f} s {verdict or ''}", flush=True)
     results.append((state, label, run))
 
