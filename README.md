@@ -190,11 +190,14 @@ done, with its reason.
   (the edge of a 500 Hz bin, as a search without the fine stage can hand over), the
   interface specification's typical loop parameters at 10 MSPS do not hold the narrow
   FLL inside its 250 Hz range, and the carrier runs off to 280 Hz. Model and design agree
-  record for record. The specification's procedure for a bin edge (wide FLL with a faster
+  record for record. The list accepts this failure of the pull-in checks alone (lock,
+  bit sync, navigation bits, C/N0, and the final frequency and code offset), so a model
+  or scoreboard error, an assertion or a time-out still fails `make test`. The
+  specification's procedure for a bin edge (wide FLL with a faster
   shift, then the typical set once carrier lock has held over two estimator periods)
   pulls in from there, as `gps_pull_in_bin_edge_wide` shows at 42 dB-Hz. The coverage
   list runs `gps_pull_in_bin_edge_short`, the same start stopped after 400 code periods,
-  which fails the same way and is listed as known there.
+  which fails the same way and is listed as known there on the same terms.
 - The detection trials count a trial as detected on the Doppler its result reports, the
   fine one when the fine stage ran. Judged on the coarse best bin alone,
   `acq_detection_42dbhz` has 59 of 64 within 300 Hz at 16 MSPS (epidote, 0.922), 15 of 16
@@ -238,3 +241,8 @@ done, with its reason.
 - At a release in auto mode the gain jumps by the power ratio of the release window,
   which with the jammer gone is close to 0 dB, so the gain does not return to where it
   was before the engage and recovers at one step per window.
+- The top-level checker follows records that the measurement FIFO drops, but not
+  dumps that the dump queue drops (DUMP_DROPS). A run with dump drops would make its
+  record properties fire on the next record of that channel. No top-level test drops a
+  dump, because placing those losses in stream order needs marks along the dump queue
+  as well.
