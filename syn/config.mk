@@ -18,7 +18,7 @@ export ADDITIONAL_LEFS = $(foreach macro,$(KAP_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(KAP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-# Corners: setup at WC, hold at BC. The macros have one Liberty view, used at both.
+# Corners: setup and hold are checked at both. The macros have one Liberty view, used at both.
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -3,12 +3,12 @@
 set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
 
 # Timing, in the Liberty time unit (ps)
-puts $report "setup_wns_WC [worst_slack -max -corner WC]"
-puts $report "setup_tns_WC [total_negative_slack -max -corner WC]"
-puts $report "hold_wns_BC [worst_slack -min -corner BC]"
-puts $report "hold_tns_BC [total_negative_slack -min -corner BC]"
-puts $report "setup_wns_BC [worst_slack -max -corner BC]"
-puts $report "hold_wns_WC [worst_slack -min -corner WC]"
+foreach corner {WC BC} {
+  puts $report "setup_wns_$corner [worst_slack -max -corner $corner]"
+  puts $report "setup_tns_$corner [total_negative_slack -max -corner $corner]"
+  puts $report "hold_wns_$corner [worst_slack -min -corner $corner]"
+  puts $report "hold_tns_$corner [total_negative_slack -min -corner $corner]"
+}
 
 # Outline, in um
 puts $report "die_area [ord::get_die_area]"

@@ -3,19 +3,18 @@
 
 import argparse
 import json
+import math
 import sys
 from pathlib import Path
 
 PLATFORM = "asap7"
 VARIANT = "base"
 
-CORNER_KEYS = [
-    "setup_wns_WC",
-    "setup_tns_WC",
-    "hold_wns_BC",
-    "hold_tns_BC",
-    "setup_wns_BC",
-    "hold_wns_WC",
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+TIMING_KEYS = [f"{check}_{figure}_{corner}"
+               for check in CHECKS for corner in CORNERS for figure in ("wns", "tns")]
+CORNER_KEYS = TIMING_KEYS + [
     "die_area",
     "core_area",
     "standard_cells",
@@ -52,6 +51,8 @@ def read_corners(path):
             values = [float(word) for word in words[1:]]
         except ValueError:
             raise ReportError(f"{path}:{number}: not a number: {line}") from None
+        if not all(math.isfinite(value) for value in values):
+            raise ReportError(f"{path}:{number}: not a finite number: {line}")
         expected = 4 if words[0] in BOX_KEYS else 1
         if len(values) != expected:
             raise ReportError(f"{path}:{number}: expected {expected} values: {line}")
@@ -104,10 +105,10 @@ def misses(figures):
         missed.append(f"{figures['drc']} router DRC violations")
     if figures["unrouted_nets"] != 0:
         missed.append(f"{int(figures['unrouted_nets'])} unrouted nets")
-    if figures["setup_wns_WC"] < 0:
-        missed.append("setup at WC")
-    if figures["hold_wns_BC"] < 0:
-        missed.append("hold at BC")
+    for check in CHECKS:
+        for corner in CORNERS:
+            if figures[f"{check}_wns_{corner}"] < 0:
+                missed.append(f"{check} at {corner}")
     return missed
 
 
@@ -115,9 +116,7 @@ def row(unit, figures):
     x0, y0, x1, y1 = figures["die_area"]
     return [
         unit,
-        f"{figures['setup_wns_WC']:.1f}",
-        f"{figures['setup_tns_WC']:.1f}",
-        f"{figures['hold_wns_BC']:.1f}",
+        *(f"{figures[key]:.1f}" for key in TIMING_KEYS),
         f"{x1 - x0:.1f} x {y1 - y0:.1f}",
         f"{figures['cell_area'] + figures['macro_area']:.0f}",
         f"{figures['utilization']:.1f}",
@@ -130,9 +129,7 @@ def row(unit, figures):
 
 HEADER = [
     "unit",
-    "setup WNS WC (ps)",
-    "setup TNS WC (ps)",
-    "hold WNS BC (ps)",
+    *(key.replace("_", " ").replace("wns", "WNS").replace("tns", "TNS") for key in TIMING_KEYS),
     "die (um)",
     "cell+macro area (um2)",
     "util (%)",
@@ -175,8 +172,9 @@ def main():
         print("  ".join(cell.rjust(width) if column else cell.ljust(width)
                         for column, (cell, width) in enumerate(zip(line, widths))))
     print()
-    print("Instances are standard cells without fillers, taps and decaps; utilization is")
-    print("standard cells and macros over the core.")
+    print("Slack and TNS are in ps, setup and hold each at both corners. Instances are")
+    print("standard cells without fillers, taps and decaps; utilization is standard cells")
+    print("and macros over the core.")
     if failures:
         print("Layout targets missed:")
         for failure in failures:
