@@ -98,7 +98,9 @@ define pnr_unit
 	  cp syn/kap_unit.sdc $(call pnr_results,$(1))/1_2_yosys.sdc; \
 	  cp $(call pnr_work,$(1))/settings.txt $(call pnr_results,$(1))/settings.txt; \
 	fi
-	$(MAKE) -S -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(1) \
+	# The flow's make runs serially. With the job slots of PNR_JOBS handed down it asked
+	# for 2_1_floorplan.sdc, which has no rule, before the floorplan step had written it.
+	$(MAKE) -j1 -S -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(1) \
 	  WORK_HOME=$(call pnr_work,$(1)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
 	  SYNTH_NETLIST_FILES=$(call pnr_results,$(1))/1_2_yosys.v \
 	  -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc \
