@@ -69,7 +69,8 @@ tests that cover them. Software sees the registers through `sw/kap_regs.h`.
 
 ```
 make lint          # Verilator -Wall and slang on the three builds, alone and with the checkers
-make test          # unit and top-level tests on the simulator, a few runs under Verilator
+make test          # unit and top-level tests on the simulator, a few runs under Verilator,
+                   # and a check that a known run fails only as listed
 make elab          # synthesis reads the design: no latch, loop, undriven or multiply driven net
 make formal        # proofs of the FIFOs, the commit scheduler and the mitigation crossings
 make mutants       # deliberate one-line faults on copies, and one fault per bound checker
@@ -148,7 +149,7 @@ unless the row says otherwise.
 | layout, kap_acqseq alone, full size (149,194 cells) | detailed route ends with 103 violations, no final reports (see known issues) | same | `make pnr` |
 | equivalence of the synthesized netlists to the RTL | all nine units equivalent (exit 0, 7 s to 487 s), the full block equivalent from its named resets (exit 0, 901 s) | every unit | `make eqcheck` |
 | equivalence of the routed unit netlists to the RTL | all nine units equivalent (exit 0, 5 s to 412 s), kap_acqseq's unclean route included | every unit | `make eqcheck` |
-| synthesized netlist from an unknown state | every control output known for 400 core cycles after reset on the 263,559-cell netlist of `make synth` (kap_imf included), and a copy with irq cut off fails the check; start_across_sample_reset on a 4-channel netlist passes with 5 records bit-exact to the model (470 s) | all known, records bit-exact | `make gate-sim` |
+| synthesized netlist from an unknown state | every control output known for 400 core cycles after reset on the 264,017-cell netlist of `make synth`, and a copy with irq cut off fails the check; start_across_sample_reset on a 4-channel netlist passes with 5 records bit-exact to the model (1,451 s beside other work) | all known, records bit-exact | `make gate-sim` |
 | line and branch coverage of the RTL | not yet measured on this tree in one run; release 1.0 had 99.5 % of lines and 98.3 % of branches from 74 of 80 runs spread over several runner calls | 90 % per unit, every cover point hit | `make coverage` |
 | Verilator build of a top-level coverage model | 429 to 615 s each, one compile job each, four models built at once beside other work at a load of about 19 on 8 cores, in a run of `make coverage` at JOBS=4 that did not finish | about 5 minutes | `make coverage` (its builds) |
 | mutants | 54 deliberate test bugs: 49 killed, 4 proved equivalent by eqy (each proof fails on its control fault), 1 waived; 47 of 47 checker faults fire their checker | every row killed or proved, at most 2 waived | `make mutants` |
