@@ -152,7 +152,7 @@ unless the row says otherwise.
 | synthesized netlist from an unknown state | every control output known for 400 core cycles after reset on the 264,017-cell netlist of `make synth`, and a copy with irq cut off fails the check; start_across_sample_reset on a 4-channel netlist passes with 5 records bit-exact to the model (1,451 s beside other work) | all known, records bit-exact | `make gate-sim` |
 | line and branch coverage of the RTL | not yet measured on this tree in one run; release 1.0 had 99.5 % of lines and 98.3 % of branches from 74 of 80 runs spread over several runner calls | 90 % per unit, every cover point hit | `make coverage` |
 | Verilator build of a top-level coverage model | 429 to 615 s each, one compile job each, four models built at once beside other work at a load of about 19 on 8 cores, in a run of `make coverage` at JOBS=4 that did not finish | about 5 minutes | `make coverage` (its builds) |
-| mutants | 54 deliberate test bugs: 49 killed, 4 proved equivalent by eqy (each proof fails on its control fault), 1 waived; 47 of 47 checker faults fire their checker | every row killed or proved, at most 2 waived | `make mutants` |
+| mutants | 54 deliberate test bugs: 49 killed, 4 proved equivalent by eqy (each proof fails on its control fault), 1 waived; 51 of 51 checker faults fire their checker | every row killed or proved, at most 2 waived | `make mutants` |
 
 ## Known issues
 
