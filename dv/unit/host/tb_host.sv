@@ -1508,44 +1508,54 @@ module tb_host #(
     end
   endtask
 
+  // AW, W and AR of one address offered together and accepted at one edge
+  task automatic write_read_same_cycle(input logic [15:0] addr, input logic [31:0] value,
+                                       output logic [31:0] data, output logic [1:0] rresp_seen,
+                                       output logic [1:0] bresp_seen);
+    while (!(awready && wready && arready)) @(negedge clk);
+    awvalid = 1'b1;
+    wvalid  = 1'b1;
+    arvalid = 1'b1;
+    awaddr  = addr;
+    araddr  = addr;
+    wdata   = value;
+    wstrb   = 4'hF;
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    arvalid = 1'b0;
+    fork
+      begin
+        rready = 1'b1;
+        while (!rvalid) @(negedge clk);
+        data = rdata;
+        rresp_seen = rresp;
+        @(negedge clk);
+        rready = 1'b0;
+      end
+      begin
+        bready = 1'b1;
+        while (!bvalid) @(negedge clk);
+        bresp_seen = bresp;
+        @(negedge clk);
+        bready = 1'b0;
+      end
+    join
+  endtask
+
   // A read and a write of one register accepted at the same edge: the read
   // returns the old value
   task automatic test_same_cycle();
     logic [31:0] old_value;
     logic [31:0] new_value;
     logic [31:0] data;
-    logic [1:0] resp;
+    logic [1:0] rresp_seen;
+    logic [1:0] bresp_seen;
     string names[4] = '{"STG_CARR_IF", "IRQ_ENABLE", "LATCH_T_LO", "STG_CODE_CHIP"};
     foreach (names[index]) begin
       old_value = expected_reg(names[index]);
       new_value = ~old_value;
-      while (!(awready && wready && arready)) @(negedge clk);
-      awvalid = 1'b1;
-      wvalid  = 1'b1;
-      arvalid = 1'b1;
-      awaddr  = addr_of(names[index]);
-      araddr  = addr_of(names[index]);
-      wdata   = new_value;
-      wstrb   = 4'hF;
-      @(negedge clk);
-      awvalid = 1'b0;
-      wvalid  = 1'b0;
-      arvalid = 1'b0;
-      fork
-        begin
-          rready = 1'b1;
-          while (!rvalid) @(negedge clk);
-          data = rdata;
-          @(negedge clk);
-          rready = 1'b0;
-        end
-        begin
-          bready = 1'b1;
-          while (!bvalid) @(negedge clk);
-          @(negedge clk);
-          bready = 1'b0;
-        end
-      join
+      write_read_same_cycle(addr_of(names[index]), new_value, data, rresp_seen, bresp_seen);
       model_write(names[index], new_value);
       check_eq(data, old_value, {"read against a write of ", names[index]});
       read_expect(addr_of(names[index]), expected_reg(names[index]), OKAY, {
@@ -1572,35 +1582,7 @@ module tb_host #(
       foreach (addresses[index]) begin
         old_value = acq_mem[addresses[index][11:2]];
         new_value = ~old_value ^ 32'(index);
-        while (!(awready && wready && arready)) @(negedge clk);
-        awvalid = 1'b1;
-        wvalid  = 1'b1;
-        arvalid = 1'b1;
-        awaddr  = addresses[index];
-        araddr  = addresses[index];
-        wdata   = new_value;
-        wstrb   = 4'hF;
-        @(negedge clk);
-        awvalid = 1'b0;
-        wvalid  = 1'b0;
-        arvalid = 1'b0;
-        fork
-          begin
-            rready = 1'b1;
-            while (!rvalid) @(negedge clk);
-            data = rdata;
-            rresp_seen = rresp;
-            @(negedge clk);
-            rready = 1'b0;
-          end
-          begin
-            bready = 1'b1;
-            while (!bvalid) @(negedge clk);
-            bresp_seen = bresp;
-            @(negedge clk);
-            bready = 1'b0;
-          end
-        join
+        write_read_same_cycle(addresses[index], new_value, data, rresp_seen, bresp_seen);
         check_eq(rresp_seen, OKAY, $sformatf("read against a write of %h response",
                                              addresses[index]));
         check_eq(bresp_seen, OKAY, $sformatf("write against a read of %h response",
