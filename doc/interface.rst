@@ -1868,12 +1868,67 @@ the non-coherent sum ``S[tau]`` of a bin adds the ``K`` magnitudes with saturati
 
 ``S[tau] = 2^(10 - 2E) x sum over m of |c_m[tau]|^2``
 
-to within the rounding of the FFTs. Both exponents are reported with every result. A
-test compares ``S`` with the NumPy circular correlation of the same snapshot and
-replica scaled by ``2^(10 - 2E)``. While ``E_f`` is above its floor of -4 (snapshot power
-``P`` of at least 2^12), the error energy over the 2,048 sums of a bin is at least 40 dB
-below the reference energy, and peaks agree to 2 %. A snapshot of less power can miss
-both bounds.
+to within the rounding of the FFTs. Both exponents are reported with every result.
+
+Accuracy of the sums
+~~~~~~~~~~~~~~~~~~~~
+
+``S_ref[tau]`` is the right side of that equation for the same snapshot and replica,
+computed in double precision (the tests use NumPy) and clamped at 2^32 - 1 like ``S``.
+The acquisition tests compare ``S`` with it by two figures: the error energy over the
+2,048 sums of a bin at least 40 dB below the reference energy, and peaks within 2 %.
+The snapshots of the tests meet both, but neither figure holds for every snapshot,
+because how close ``S`` comes to ``S_ref`` depends on the level of the sums, and ``P``
+does not set that level. ``E_f`` follows the power of the whole snapshot, while the
+sums of a bin follow the power of their ``K`` frames and how that power falls on the
+spectrum of the replica. A frame that holds little of ``P`` gives sums close to the
+rounding of the FFTs. So does a frame whose power lies where the replica's spectrum is
+weak, such as near 1.024 MHz from the bin, even when it holds more than its share of
+``P``.
+
+What holds for every snapshot is a bound with an allowance. It needs only that no word
+saturates: no FFT stage (FFT_SAT stays 0), no component of the stored spectrum and no
+component of the product. The last two hold while every component of ``16 DFT(r)`` is
+below 32,700 and every component of ``2^(4 - E) DFT(y_m) conj(DFT(r))`` below 2^18,
+with ``DFT`` the 2,048-point transform. For frame ``m`` of a bin let
+
+* ``Y_m = 2^(10 - 2E) x sum over k of |y_m[k]|^2``, the mean of the sums that one frame
+  of white noise of the same power would give, and
+* ``Z_m = 2^(10 - 2E) x sum over tau of |c_m[tau]|^2``, the frame's part of the
+  reference summed over ``tau``.
+
+With
+
+``u_m = 0.12 sqrt(Y_m) + 0.00022 sqrt(Z_m) + 8.4 + G / 2^E_c``  and
+``U = sum over m of u_m^2``,
+
+where ``G`` is 54,100 for ``E_f`` of 0 or less, and 28,500, 17,000, 12,400, 11,400 and
+12,100 for ``E_f`` of 1 to 5 (``P`` stays below 2^30, so ``E_f`` never exceeds 5),
+every sum of every bin satisfies
+
+``S_ref - 2 sqrt(U S_ref) - K <= S <= S_ref + 2 sqrt(U S_ref) + U``.
+
+Two bounds follow from it for every snapshot, up to their edges:
+
+* PEAK is within ``2 sqrt(U PEAK_ref) + U + K`` of the reference peak ``PEAK_ref``.
+  That is within 2 % wherever ``PEAK_ref >= 10,200 (U + K)``.
+* The error energy over the 2,048 sums of a bin is at most
+  ``(2 sqrt(U x sum over tau of S_ref) + 45.3 (U + K))^2``. That is 40 dB below the
+  reference energy only where it is at most 10^-4 of it.
+
+The constants take the engines' arithmetic at its worst. Every rounding in the code,
+forward and inverse FFTs and in the product is taken at half an LSB, and all of them
+add in phase. Every twiddle and every component of the stored spectrum is taken at its
+largest error. The first term of ``u_m`` covers the errors of the stored spectrum and
+of the forward twiddles, which grow with the frame. The second covers those of the
+inverse twiddles, which grow with the correlation. 8.4 covers the rounding in the
+product and in the inverse FFT, and ``G / 2^E_c`` the rounding in the forward FFT as
+the stored spectrum weighs it. Because it is a worst case, the allowance is wide. For
+example, with ``K = 1``, ``E_f = 3`` and ``E_c = 12``, a frame of white noise with
+``Y_m = 50,000`` (its share of a snapshot with ``P`` near 32.5 million) has ``u_m``
+near 40. The 2 % bound on the peak then holds only for peaks above about 17 million,
+25 dB above the mean of the sums, and the bound on the error energy of a bin of such
+noise comes to about 11 dB below the reference energy.
 
 Peak, second peak and detection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
