@@ -365,6 +365,25 @@ module tb_host #(
   int unsigned last_b_cycle;
   int unsigned last_ar_cycle;
 
+  // Response handshakes: ready until the response, one cycle, then low
+  task automatic take_b(output logic [1:0] resp);
+    bready = 1'b1;
+    while (!bvalid) @(negedge clk);
+    resp = bresp;
+    last_b_cycle = cycle + 1;
+    @(negedge clk);
+    bready = 1'b0;
+  endtask
+
+  task automatic take_r(output logic [31:0] data, output logic [1:0] resp);
+    rready = 1'b1;
+    while (!rvalid) @(negedge clk);
+    data = rdata;
+    resp = rresp;
+    @(negedge clk);
+    rready = 1'b0;
+  endtask
+
   task automatic axi_write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
                            output logic [1:0] resp);
     fork
@@ -392,12 +411,7 @@ module tb_host #(
       end
     join
     cycles($urandom_range(master_delay_max));
-    bready = 1'b1;
-    while (!bvalid) @(negedge clk);
-    resp = bresp;
-    last_b_cycle = cycle + 1;
-    @(negedge clk);
-    bready = 1'b0;
+    take_b(resp);
   endtask
 
   task automatic axi_read(input logic [15:0] addr, output logic [31:0] data,
@@ -411,12 +425,7 @@ module tb_host #(
     arvalid = 1'b0;
     araddr  = 16'($urandom);
     cycles($urandom_range(master_delay_max));
-    rready = 1'b1;
-    while (!rvalid) @(negedge clk);
-    data = rdata;
-    resp = rresp;
-    @(negedge clk);
-    rready = 1'b0;
+    take_r(data, resp);
   endtask
 
   task automatic write_ok(input logic [15:0] addr, input logic [31:0] data, input string what);
@@ -1525,21 +1534,8 @@ module tb_host #(
     wvalid  = 1'b0;
     arvalid = 1'b0;
     fork
-      begin
-        rready = 1'b1;
-        while (!rvalid) @(negedge clk);
-        data = rdata;
-        rresp_seen = rresp;
-        @(negedge clk);
-        rready = 1'b0;
-      end
-      begin
-        bready = 1'b1;
-        while (!bvalid) @(negedge clk);
-        bresp_seen = bresp;
-        @(negedge clk);
-        bready = 1'b0;
-      end
+      take_r(data, rresp_seen);
+      take_b(bresp_seen);
     join
   endtask
 
