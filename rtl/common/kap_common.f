@@ -6,3 +6,4 @@ rtl/common/kap_fifo.v
 rtl/common/kap_async_fifo.v
 rtl/common/kap_ram_sp.v
 rtl/common/kap_ram_1r1w.v
+rtl/common/kap_ram_rows.v
