@@ -324,6 +324,7 @@ module kap_fft #(
           .DELAY(DELAY)
       ) u_bf (
           .clk_core   (clk_core),
+          .rst_core_n (rst_core_n),
           .bf_line_addr(line_addr[stage*FFT_LINE_W+:FFT_LINE_W]),
           .bf_in_valid(bf_in_valid[stage]),
           .bf_in_pos  (bf_in_pos[stage*FFT_IDX_W+:FFT_IDX_W]),

@@ -4,12 +4,14 @@
 // In the second half the stage emits the sum of input and line and stores
 // their difference. A gap only runs through the line, and so does a 256-point
 // frame in the longer stages, because its positions never reach their half
-// bit. Every sample takes DELAY + 1 cycles either way. A line in RAM takes
-// its write address from the caller.
+// bit. Every sample takes DELAY + 1 cycles either way. A short line in RAM
+// takes its write address from the caller, and a long one keeps several words
+// per row of a single-port RAM with row counters of its own.
 module kap_fft_bf #(
     parameter DELAY = 1024
 ) (
     clk_core,
+    rst_core_n,
     bf_line_addr,
     bf_in_valid,
     bf_in_pos,
@@ -25,6 +27,10 @@ module kap_fft_bf #(
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk_core;
+  // Only a line in rows has counters to reset
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire rst_core_n;
+  /* verilator lint_on UNUSEDSIGNAL */
   // Only a line in RAM has an address, and only as many bits as its depth
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [FFT_LINE_W-1:0] bf_line_addr;
@@ -76,7 +82,91 @@ module kap_fft_bf #(
 
   // Delay line
   generate
-    if (DELAY >= FFT_RAM_DELAY_MIN) begin : g_ram
+    if (DELAY >= FFT_ROWS_DELAY_MIN) begin : g_rows
+      localparam WORDS = FFT_ROW_WORDS;
+      localparam ROWS = (DELAY + WORDS - 1) / WORDS;
+      localparam ROW_W = $clog2(ROWS);
+      localparam WORD_W = $clog2(WORDS);
+
+      // The line holds ROWS * WORDS slots, and the read runs DELAY - 2 slots
+      // behind the write: the RAM read and the read register make up the
+      // rest. Row fetches then fall where the write slot is DELAY - 2 modulo
+      // WORDS, never on a row write as long as DELAY - 1 is not a multiple
+      // of WORDS.
+      localparam SLOTS = ROWS * WORDS;
+      localparam READ_START = SLOTS - DELAY + 2;
+      localparam [31:0] ROW_LAST_WIDE = ROWS - 1;
+      localparam [31:0] WORD_LAST_WIDE = WORDS - 1;
+      localparam [31:0] READ_ROW_WIDE = READ_START / WORDS;
+      localparam [31:0] READ_WORD_WIDE = READ_START % WORDS;
+      localparam [ROW_W-1:0] ROW_LAST = ROW_LAST_WIDE[ROW_W-1:0];
+      localparam [WORD_W-1:0] WORD_LAST = WORD_LAST_WIDE[WORD_W-1:0];
+      localparam [ROW_W-1:0] READ_ROW_START = READ_ROW_WIDE[ROW_W-1:0];
+      localparam [WORD_W-1:0] READ_WORD_START = READ_WORD_WIDE[WORD_W-1:0];
+
+      reg [ROW_W-1:0] wr_row;
+      reg [WORD_W-1:0] wr_word;
+      reg [ROW_W-1:0] rd_row;
+      reg [WORD_W-1:0] rd_word;
+      reg reading;
+      wire [LINE_W-1:0] ram_rd_data;
+      reg [LINE_W-1:0] ram_rd_q;
+
+      // Slot counters
+      always @(posedge clk_core or negedge rst_core_n) begin
+        if (!rst_core_n) begin
+          wr_row  <= {ROW_W{1'b0}};
+          wr_word <= {WORD_W{1'b0}};
+          rd_row  <= READ_ROW_START;
+          rd_word <= READ_WORD_START;
+          reading <= 1'b0;
+        end else begin
+          if (rd_word == {WORD_W{1'b0}}) begin
+            reading <= 1'b1;
+          end
+          if (wr_word == WORD_LAST) begin
+            wr_word <= {WORD_W{1'b0}};
+            wr_row  <= (wr_row == ROW_LAST) ? {ROW_W{1'b0}} : wr_row + 1'b1;
+          end else begin
+            wr_word <= wr_word + 1'b1;
+          end
+          if (rd_word == WORD_LAST) begin
+            rd_word <= {WORD_W{1'b0}};
+            rd_row  <= (rd_row == ROW_LAST) ? {ROW_W{1'b0}} : rd_row + 1'b1;
+          end else begin
+            rd_word <= rd_word + 1'b1;
+          end
+        end
+      end
+
+      // Reads start at the first row boundary after reset. The words before
+      // it are not valid line data anyway, and a read of them would come from
+      // the copy of a row never fetched.
+      always @(posedge clk_core) begin
+        ram_rd_q <= ram_rd_data;
+      end
+
+      kap_ram_rows #(
+          .WIDTH (LINE_W),
+          .WORDS (WORDS),
+          .ROWS  (ROWS),
+          .ROW_W (ROW_W),
+          .WORD_W(WORD_W)
+      ) u_line (
+          .clk     (clk_core),
+          .wr_en   (1'b1),
+          .wr_row  (wr_row),
+          .wr_word (wr_word),
+          .wr_data (line_in),
+          .rd_en   (reading || (rd_word == {WORD_W{1'b0}})),
+          .rd_fetch(1'b0),
+          .rd_row  (rd_row),
+          .rd_word (rd_word),
+          .rd_data (ram_rd_data)
+      );
+
+      assign line_out = ram_rd_q;
+    end else if (DELAY >= FFT_RAM_DELAY_MIN) begin : g_ram
       localparam ADDR_W = HALF_BIT;
 
       // The write register, the RAM read and the read register add three

@@ -26,6 +26,11 @@ localparam FFT_SUM_W = FFT_PROD_W + 1;
 localparam FFT_RAM_DELAY_MIN = 64;
 localparam FFT_LINE_W = FFT_IDX_W - 1;
 
+// Lines of this length and longer keep FFT_ROW_WORDS complex words in each
+// row of a single-port RAM, 252 of its 256 bits
+localparam FFT_ROWS_DELAY_MIN = 128;
+localparam FFT_ROW_WORDS = 6;
+
 // Frame descriptors. A descriptor lives from the frame's first input sample to
 // its first output sample, so at most 9 are in use with back-to-back 256-point
 // frames. Time stamps wrap after 4,096 cycles, well past the latency.
