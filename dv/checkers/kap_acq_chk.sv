@@ -317,7 +317,10 @@ module kap_acq_ncoh_chk (
     input logic valid_s0,
     input logic first_ms_s0,
     input logic [1:0] buf_s0,
-    input logic acq_pub_rd_en
+    input logic valid_s4,
+    input logic [1:0] buf_s4,
+    input logic acq_pub_rd_en,
+    input logic host_rd
 );
 
   // Checks wait for the reset
@@ -354,10 +357,22 @@ module kap_acq_ncoh_chk (
       (best_valid && pub_valid) |-> (best_buf != pub_buf))
   else $error("ncoh: best and published bins share a buffer");
 
+  // The buffers have one port each, so the host reads only a published
+  // buffer, and never one that the stream reads or writes
+  a_host_published :
+  assert property (@(posedge clk_core) disable iff (!check_n)
+      host_rd |-> acq_pub_rd_en && pub_valid)
+  else $error("ncoh: host read of a buffer while none is published");
+
   a_published_port :
   assert property (@(posedge clk_core) disable iff (!check_n)
-      (acq_pub_rd_en && valid_s0 && !first_ms_s0) |-> (buf_s0 != pub_buf))
+      (host_rd && valid_s0 && !first_ms_s0) |-> (buf_s0 != pub_buf))
   else $error("ncoh: published read on the buffer being summed");
+
+  a_published_write :
+  assert property (@(posedge clk_core) disable iff (!check_n)
+      (host_rd && valid_s4) |-> (buf_s4 != pub_buf))
+  else $error("ncoh: published read on the buffer being written");
 
 endmodule
 

@@ -82,7 +82,10 @@ bind kap_acq_ncoh kap_acq_ncoh_chk u_kap_acq_ncoh_chk (
     .valid_s0(valid_s0),
     .first_ms_s0(first_ms_s0),
     .buf_s0(buf_s0),
-    .acq_pub_rd_en(acq_pub_rd_en)
+    .valid_s4(valid_s4),
+    .buf_s4(buf_s4),
+    .acq_pub_rd_en(acq_pub_rd_en),
+    .host_rd(host_rd)
 );
 
 bind kap_acq_result kap_acq_result_chk u_kap_acq_result_chk (

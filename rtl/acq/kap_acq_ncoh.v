@@ -144,6 +144,7 @@ module kap_acq_ncoh (
   reg [ACQ_BUF_W-1:0] pub_buf_d;
   wire [ACQ_MAG_W-1:0] rmw_data;
   wire rmw_rd;
+  wire host_rd;
 
   wire peak_done;
   wire [ACQ_MAG_W-1:0] peak_value;
@@ -276,46 +277,74 @@ module kap_acq_ncoh (
   assign acq_pub_rd_data = !pub_valid ? {ACQ_MAG_W{1'b0}} :
       (pub_buf_d == BUF0) ? rd_data0 : (pub_buf_d == BUF1) ? rd_data1 : rd_data2;
 
-  kap_ram_1r1w #(
+  // Buffers keep 8 sums per row. The stream fetches a row when its first sum
+  // reaches s0 and writes a row when its last sum leaves s4, four sums later,
+  // so a fetch and a write never meet on one buffer. The host reads only the
+  // published buffer, which no stream role holds, and touches no buffer while
+  // none is published.
+  assign host_rd = acq_pub_rd_en && pub_valid;
+
+  kap_ram_rows #(
       .WIDTH (ACQ_MAG_W),
-      .DEPTH (ACQ_N),
-      .ADDR_W(ACQ_IDX_W)
+      .WORDS (ACQ_ROW_WORDS),
+      .ROWS  (ACQ_ROWS),
+      .ROW_W (ACQ_ROW_W),
+      .WORD_W(ACQ_ROW_WORD_W)
   ) u_buf0 (
-      .clk    (clk_core),
-      .wr_en  (valid_s4 && (buf_s4 == BUF0)),
-      .wr_addr(index_s4),
-      .wr_data(sum_s4),
-      .rd_en  ((rmw_rd && (buf_s0 == BUF0)) || (acq_pub_rd_en && (pub_buf == BUF0))),
-      .rd_addr((rmw_rd && (buf_s0 == BUF0)) ? index_s0 : acq_pub_rd_addr),
-      .rd_data(rd_data0)
+      .clk     (clk_core),
+      .wr_en   (valid_s4 && (buf_s4 == BUF0)),
+      .wr_row  (index_s4[ACQ_IDX_W-1:ACQ_ROW_WORD_W]),
+      .wr_word (index_s4[ACQ_ROW_WORD_W-1:0]),
+      .wr_data (sum_s4),
+      .rd_en   ((rmw_rd && (buf_s0 == BUF0)) || (host_rd && (pub_buf == BUF0))),
+      .rd_fetch(!(rmw_rd && (buf_s0 == BUF0))),
+      .rd_row  ((rmw_rd && (buf_s0 == BUF0)) ? index_s0[ACQ_IDX_W-1:ACQ_ROW_WORD_W] :
+                acq_pub_rd_addr[ACQ_IDX_W-1:ACQ_ROW_WORD_W]),
+      .rd_word ((rmw_rd && (buf_s0 == BUF0)) ? index_s0[ACQ_ROW_WORD_W-1:0] :
+                acq_pub_rd_addr[ACQ_ROW_WORD_W-1:0]),
+      .rd_data (rd_data0)
   );
 
-  kap_ram_1r1w #(
+  kap_ram_rows #(
       .WIDTH (ACQ_MAG_W),
-      .DEPTH (ACQ_N),
-      .ADDR_W(ACQ_IDX_W)
+      .WORDS (ACQ_ROW_WORDS),
+      .ROWS  (ACQ_ROWS),
+      .ROW_W (ACQ_ROW_W),
+      .WORD_W(ACQ_ROW_WORD_W)
   ) u_buf1 (
-      .clk    (clk_core),
-      .wr_en  (valid_s4 && (buf_s4 == BUF1)),
-      .wr_addr(index_s4),
-      .wr_data(sum_s4),
-      .rd_en  ((rmw_rd && (buf_s0 == BUF1)) || (acq_pub_rd_en && (pub_buf == BUF1))),
-      .rd_addr((rmw_rd && (buf_s0 == BUF1)) ? index_s0 : acq_pub_rd_addr),
-      .rd_data(rd_data1)
+      .clk     (clk_core),
+      .wr_en   (valid_s4 && (buf_s4 == BUF1)),
+      .wr_row  (index_s4[ACQ_IDX_W-1:ACQ_ROW_WORD_W]),
+      .wr_word (index_s4[ACQ_ROW_WORD_W-1:0]),
+      .wr_data (sum_s4),
+      .rd_en   ((rmw_rd && (buf_s0 == BUF1)) || (host_rd && (pub_buf == BUF1))),
+      .rd_fetch(!(rmw_rd && (buf_s0 == BUF1))),
+      .rd_row  ((rmw_rd && (buf_s0 == BUF1)) ? index_s0[ACQ_IDX_W-1:ACQ_ROW_WORD_W] :
+                acq_pub_rd_addr[ACQ_IDX_W-1:ACQ_ROW_WORD_W]),
+      .rd_word ((rmw_rd && (buf_s0 == BUF1)) ? index_s0[ACQ_ROW_WORD_W-1:0] :
+                acq_pub_rd_addr[ACQ_ROW_WORD_W-1:0]),
+      .rd_data (rd_data1)
   );
 
-  kap_ram_1r1w #(
+  kap_ram_rows #(
       .WIDTH (ACQ_MAG_W),
-      .DEPTH (ACQ_N),
-      .ADDR_W(ACQ_IDX_W)
+      .WORDS (ACQ_ROW_WORDS),
+      .ROWS  (ACQ_ROWS),
+      .ROW_W (ACQ_ROW_W),
+      .WORD_W(ACQ_ROW_WORD_W)
   ) u_buf2 (
-      .clk    (clk_core),
-      .wr_en  (valid_s4 && (buf_s4 == BUF2)),
-      .wr_addr(index_s4),
-      .wr_data(sum_s4),
-      .rd_en  ((rmw_rd && (buf_s0 == BUF2)) || (acq_pub_rd_en && (pub_buf == BUF2))),
-      .rd_addr((rmw_rd && (buf_s0 == BUF2)) ? index_s0 : acq_pub_rd_addr),
-      .rd_data(rd_data2)
+      .clk     (clk_core),
+      .wr_en   (valid_s4 && (buf_s4 == BUF2)),
+      .wr_row  (index_s4[ACQ_IDX_W-1:ACQ_ROW_WORD_W]),
+      .wr_word (index_s4[ACQ_ROW_WORD_W-1:0]),
+      .wr_data (sum_s4),
+      .rd_en   ((rmw_rd && (buf_s0 == BUF2)) || (host_rd && (pub_buf == BUF2))),
+      .rd_fetch(!(rmw_rd && (buf_s0 == BUF2))),
+      .rd_row  ((rmw_rd && (buf_s0 == BUF2)) ? index_s0[ACQ_IDX_W-1:ACQ_ROW_WORD_W] :
+                acq_pub_rd_addr[ACQ_IDX_W-1:ACQ_ROW_WORD_W]),
+      .rd_word ((rmw_rd && (buf_s0 == BUF2)) ? index_s0[ACQ_ROW_WORD_W-1:0] :
+                acq_pub_rd_addr[ACQ_ROW_WORD_W-1:0]),
+      .rd_data (rd_data2)
   );
 
   // Peak of each bin's final sums

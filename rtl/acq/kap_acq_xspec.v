@@ -37,8 +37,6 @@ module kap_acq_xspec (
   localparam LOW_W = SUM_W / 2;
   localparam ROUND_W = SUM_W + 1;
   localparam ABS_W = ACQ_SPEC_W + 1;
-  localparam SPEC_AW = ACQ_IDX_W + 1;
-  localparam SPEC_DEPTH = 2 * ACQ_N;
   localparam [ACQ_IDX_W-1:0] COUNT_LAST = 11'd2047;
   localparam signed [ACQ_FFT_W-1:0] SPEC_MAX = 20'sd32767;
   localparam signed [ACQ_FFT_W-1:0] SPEC_MIN = -20'sd32768;
@@ -162,6 +160,12 @@ module kap_acq_xspec (
   reg [ACQ_EXP_W-1:0] exp_s6;
 
   wire [ACQ_SPEC_W*2-1:0] spec_rd_data;
+  wire [ACQ_SPEC_W*2-1:0] spec_rd_data0;
+  wire [ACQ_SPEC_W*2-1:0] spec_rd_data1;
+  wire [ACQ_IDX_W-1:0] wr_position;
+  wire [ACQ_IDX_W-1:0] rd_position;
+  wire spec_rd;
+  reg spec_rd_buf;
   wire signed [ACQ_SPEC_W-1:0] c_re;
   wire signed [ACQ_SPEC_W-1:0] c_im;
   // The top bit of each product's sum is the carry out of PROD_W bits
@@ -291,19 +295,59 @@ module kap_acq_xspec (
     abs_im_s4 <= {1'b0, flip_im_s3} + {{(ABS_W - 1) {1'b0}}, neg_im_s3};
   end
 
-  kap_ram_1r1w #(
+  // Code spectrum, one single-port RAM per buffer. Both frame kinds leave the
+  // forward engine in the same bit-reversed order, so the spectrum is kept in
+  // arrival order, 8 words per row. A code frame writes one buffer while the
+  // correlation frames read the other.
+  assign wr_position = reverse_index(code_index_s2);
+  assign rd_position = reverse_index(fft_fwd_index);
+  assign spec_rd = long_valid && !frame_code_now;
+
+  always @(posedge clk_core) begin
+    if (spec_rd) begin
+      spec_rd_buf <= frame_buf_now;
+    end
+  end
+
+  kap_ram_rows #(
       .WIDTH (2 * ACQ_SPEC_W),
-      .DEPTH (SPEC_DEPTH),
-      .ADDR_W(SPEC_AW)
-  ) u_spectrum (
-      .clk    (clk_core),
-      .wr_en  (code_valid_s2),
-      .wr_addr({code_buf_s2, code_index_s2}),
-      .wr_data({spec_im, spec_re}),
-      .rd_en  (long_valid && !frame_code_now),
-      .rd_addr({frame_buf_now, fft_fwd_index}),
-      .rd_data(spec_rd_data)
+      .WORDS (ACQ_ROW_WORDS),
+      .ROWS  (ACQ_ROWS),
+      .ROW_W (ACQ_ROW_W),
+      .WORD_W(ACQ_ROW_WORD_W)
+  ) u_spectrum0 (
+      .clk     (clk_core),
+      .wr_en   (code_valid_s2 && !code_buf_s2),
+      .wr_row  (wr_position[ACQ_IDX_W-1:ACQ_ROW_WORD_W]),
+      .wr_word (wr_position[ACQ_ROW_WORD_W-1:0]),
+      .wr_data ({spec_im, spec_re}),
+      .rd_en   (spec_rd && !frame_buf_now),
+      .rd_fetch(1'b0),
+      .rd_row  (rd_position[ACQ_IDX_W-1:ACQ_ROW_WORD_W]),
+      .rd_word (rd_position[ACQ_ROW_WORD_W-1:0]),
+      .rd_data (spec_rd_data0)
   );
+
+  kap_ram_rows #(
+      .WIDTH (2 * ACQ_SPEC_W),
+      .WORDS (ACQ_ROW_WORDS),
+      .ROWS  (ACQ_ROWS),
+      .ROW_W (ACQ_ROW_W),
+      .WORD_W(ACQ_ROW_WORD_W)
+  ) u_spectrum1 (
+      .clk     (clk_core),
+      .wr_en   (code_valid_s2 && code_buf_s2),
+      .wr_row  (wr_position[ACQ_IDX_W-1:ACQ_ROW_WORD_W]),
+      .wr_word (wr_position[ACQ_ROW_WORD_W-1:0]),
+      .wr_data ({spec_im, spec_re}),
+      .rd_en   (spec_rd && frame_buf_now),
+      .rd_fetch(1'b0),
+      .rd_row  (rd_position[ACQ_IDX_W-1:ACQ_ROW_WORD_W]),
+      .rd_word (rd_position[ACQ_ROW_WORD_W-1:0]),
+      .rd_data (spec_rd_data1)
+  );
+
+  assign spec_rd_data = spec_rd_buf ? spec_rd_data1 : spec_rd_data0;
 
   // Conjugate multiply
   assign c_re = spec_rd_data[0+:ACQ_SPEC_W];
@@ -483,6 +527,16 @@ module kap_acq_xspec (
         if (value[k]) begin
           bit_length = k[ACQ_EXP_W-1:0] + 1'b1;
         end
+      end
+    end
+  endfunction
+
+  function [ACQ_IDX_W-1:0] reverse_index;
+    input [ACQ_IDX_W-1:0] index;
+    integer bit_index;
+    begin
+      for (bit_index = 0; bit_index < ACQ_IDX_W; bit_index = bit_index + 1) begin
+        reverse_index[bit_index] = index[ACQ_IDX_W-1-bit_index];
       end
     end
   endfunction

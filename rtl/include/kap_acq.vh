@@ -3,6 +3,13 @@
 // Frames and samples
 localparam ACQ_N = 2048;
 localparam ACQ_IDX_W = 11;
+
+// Non-coherent sums and the code spectrum sit in single-port RAMs of 8 words
+// per row
+localparam ACQ_ROW_WORDS = 8;
+localparam ACQ_ROW_WORD_W = 3;
+localparam ACQ_ROWS = ACQ_N / ACQ_ROW_WORDS;
+localparam ACQ_ROW_W = ACQ_IDX_W - ACQ_ROW_WORD_W;
 localparam ACQ_N_SHORT = 256;
 localparam ACQ_SMP_W = 8;
 localparam ACQ_IQ_W = 2 * ACQ_SMP_W;
