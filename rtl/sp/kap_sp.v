@@ -196,8 +196,6 @@ module kap_sp (
       first_high_s1  <= {SP_COUNT_HIGH_W{1'b0}};
       first_carry_s1 <= 1'b0;
       next_low_s1    <= {SP_COUNT_LOW_W{1'b0}};
-      next_high_s1   <= {SP_COUNT_HIGH_W{1'b0}};
-      next_carry_s1  <= 1'b0;
     end else if (fifo_read) begin
       valid_s1       <= 1'b1;
       block_seen     <= 1'b1;
@@ -209,10 +207,21 @@ module kap_sp (
       first_high_s1  <= base_high;
       first_carry_s1 <= entry_first_low[SP_COUNT_LOW_W];
       next_low_s1    <= entry_next_low[SP_COUNT_LOW_W-1:0];
-      next_high_s1   <= base_high;
-      next_carry_s1  <= entry_next_low[SP_COUNT_LOW_W];
     end else if (head_load) begin
       valid_s1 <= 1'b0;
+    end
+  end
+
+  // The high part of the base pays its owed carry on every clock, not on a
+  // read. The read strobe comes late from the consumers' ready, so it is kept
+  // out of the carry chain.
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      next_high_s1  <= {SP_COUNT_HIGH_W{1'b0}};
+      next_carry_s1 <= 1'b0;
+    end else begin
+      next_high_s1  <= base_high;
+      next_carry_s1 <= fifo_read && entry_next_low[SP_COUNT_LOW_W];
     end
   end
 
