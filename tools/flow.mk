@@ -28,15 +28,18 @@ SYNTH_UNITS  ?= sp:kap_sp imf:kap_imf cgen:kap_cgen corr:kap_corr loop:kap_loop 
 UNIT_LISTS_corr = rtl/cgen/kap_cgen.f
 UNIT_LISTS_acq  = rtl/fft/kap_fft.f
 
-# A run fails on a refused design or on a constraint that was not applied.
+# A run fails on a refused design, on a constraint that was not applied, and on
+# a clock with negative worst slack in the netlist timing.
 # $(1): run, $(2): top, $(3): SDC, $(4): file lists, $(5): parameters, $(6): kept modules
 synth_one = rm -f $(SYNTH_DIR)/$(1).*; \
-	  $(SYNTH_TOOL) tools/synth.tcl $(SYNTH_DIR) $(1) $(2) $(3) '$(strip $(4))' '$(5)' '$(6)' $(SYNTH_EFFORT) \
-	  > $(SYNTH_DIR)/$(1).log 2>&1 && \
-	  ! grep -q 'SDC-002' $(SYNTH_DIR)/$(1).log && \
-	  sed -n 's/^Note: \[FLOW-040\] /Layout estimate: /p' $(SYNTH_DIR)/$(1).log \
-	  >> $(SYNTH_DIR)/$(1).summary || \
-	  { echo "Run $(1): failed, see $(1).log" > $(SYNTH_DIR)/$(1).summary; status=1; }
+	  if $(SYNTH_TOOL) tools/synth.tcl $(SYNTH_DIR) $(1) $(2) $(3) '$(strip $(4))' '$(5)' '$(6)' $(SYNTH_EFFORT) \
+	    > $(SYNTH_DIR)/$(1).log 2>&1 && ! grep -q 'SDC-002' $(SYNTH_DIR)/$(1).log && \
+	    grep -q '^Timing \(met\|missed\):' $(SYNTH_DIR)/$(1).summary; then \
+	    sed -n 's/^Note: \[FLOW-040\] /Layout estimate: /p' $(SYNTH_DIR)/$(1).log >> $(SYNTH_DIR)/$(1).summary; \
+	    ! grep -q '^Timing missed:' $(SYNTH_DIR)/$(1).summary || status=1; \
+	  else \
+	    echo "Run $(1): failed, see $(1).log" > $(SYNTH_DIR)/$(1).summary; status=1; \
+	  fi
 
 unit_folder = $(word 1,$(subst :, ,$(1)))
 unit_top    = $(word 2,$(subst :, ,$(1)))
@@ -77,7 +80,7 @@ PNR_TARGET  ?= finish
 PNR_UNITS   ?= $(foreach unit,$(SYNTH_UNITS),$(call unit_top,$(unit)))
 # A change in any of these starts a unit again from the floorplan
 PNR_SETTINGS = syn/config.mk syn/kap_unit.sdc syn/data_pins_only.tcl syn/macro_halos.tcl \
-	  syn/macro_channels.tcl syn/macro_pin_tracks.tcl syn/route_again.tcl
+	  syn/macro_channels.tcl syn/macro_pin_tracks.tcl syn/route_again.tcl syn/corner_report.tcl
 
 pnr_entry   = $(filter %:$(1),$(SYNTH_UNITS))
 pnr_work    = $(abspath $(PNR_DIR))/$(1)

@@ -259,6 +259,18 @@ foreach row $clock_rows {
   lassign $row clock_name period slack start end
   puts $channel [format "%-12s %9s %12s  %s -> %s" $clock_name $period $slack $start $end]
 }
+set missed {}
+foreach row $clock_rows {
+  lassign $row clock_name period slack start end
+  if {[string is double -strict $slack] && $slack < 0} {
+    lappend missed "$clock_name $slack ps"
+  }
+}
+if {[llength $missed] > 0} {
+  puts $channel "Timing missed: [join $missed {, }]"
+} else {
+  puts $channel "Timing met: every clock"
+}
 puts $channel ""
 puts $channel [format "%-14s %8s %10s %12s %8s" instance cells area worst_slack failing]
 foreach unit [lsort [array names unit_cells]] {
