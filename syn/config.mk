@@ -27,8 +27,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 #
 # Units with macros get a lower utilization, because the pin channels of
-# macro_halos.tcl take room from the cells. The figures leave the cells about
-# 0.55 to 0.75 of what the macros and their halos do not cover.
+# macro_halos.tcl take room from the cells.
 KAP_UTILIZATION_kap_corr   = 35
 KAP_UTILIZATION_kap_loop   = 30
 KAP_UTILIZATION_kap_host   = 30
@@ -55,20 +54,12 @@ export PRE_GLOBAL_PLACE_TCL = $(PRE_FLOORPLAN_TCL)
 # every pin channel kept its width
 export POST_MACRO_PLACE_TCL = $(abspath $(KAP_SYN_DIR)macro_channels.tcl)
 
-# Hold repair aims 20 ps above zero, because extraction after the route moved
-# hold slack by a few ps against the estimates that repair works on (kap_loop
-# ended at -0.1 ps with no margin). Detailed route runs in two calls, see
-# route_again.tcl.
-#
-# kap_fft keeps the flow's hold margin and one call of 64 passes. So it routed
-# clean with +0.6 ps of hold. With the two settings here the second call
-# stopped at 31 violations on three register file pin columns, which it found
-# hemmed in by wires over the macros.
-ifneq ($(DESIGN_NAME),kap_fft)
+# Hold repair aims 20 ps above zero, because extraction after the route moves
+# hold slack by a few ps against the estimates that repair works on. Detailed
+# route runs in two calls, see route_again.tcl.
 export HOLD_SLACK_MARGIN = 20
 export DETAILED_ROUTE_END_ITERATION = 10
 export POST_DETAIL_ROUTE_TCL = $(abspath $(KAP_SYN_DIR)route_again.tcl)
-endif
 
 # Figures per corner for the layout report
 export POST_FINAL_REPORT_TCL = $(abspath $(KAP_SYN_DIR)corner_report.tcl)

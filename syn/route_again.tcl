@@ -2,8 +2,8 @@
 
 # The first call ends after DETAILED_ROUTE_END_ITERATION passes, and its closing
 # clean-up then leads the wires into the register file pins, which sit 24 nm
-# from the macros' own M4 supply rails. Within 64 passes on kap_acqseq (110
-# register files) that clean-up never started and about 10,000 violations
-# stayed at those pins. This call goes on from the cleaned wires with the
-# flow's usual 64 passes and ends at once on a clean route.
+# from the macros' own M4 supply rails. In one call of 64 passes that clean-up
+# can start too late and leave violations at those pins. This call goes on from
+# the cleaned wires with the flow's usual 64 passes and ends at once on a clean
+# route.
 detailed_route -output_drc $::env(REPORTS_DIR)/5_route_drc.rpt -droute_end_iter 64 -verbose 1
