@@ -1,4 +1,4 @@
-// Checker binds for the shared FIFOs
+// Checker binds for the shared FIFOs and RAMs
 
 bind kap_fifo kap_fifo_chk #(
     .WIDTH (WIDTH),
@@ -40,4 +40,21 @@ bind kap_async_fifo kap_async_fifo_chk #(
     .rd_gray(rd_gray),
     .wr_gray_sync(wr_gray_sync),
     .wr_up_sync(wr_up_sync)
+);
+
+bind kap_ram_rows kap_ram_rows_chk #(
+    .WIDTH (WIDTH),
+    .WORDS (WORDS),
+    .ROWS  (ROWS),
+    .ROW_W (ROW_W),
+    .WORD_W(WORD_W)
+) u_kap_ram_rows_chk (
+    .clk     (clk),
+    .wr_en   (wr_en),
+    .wr_row  (wr_row),
+    .wr_word (wr_word),
+    .rd_en   (rd_en),
+    .rd_fetch(rd_fetch),
+    .rd_row  (rd_row),
+    .rd_word (rd_word)
 );

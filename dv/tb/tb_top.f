@@ -14,6 +14,7 @@ dv/checkers/kap_formal_fifo_chk.sv
 dv/checkers/kap_formal_async_fifo_chk.sv
 dv/checkers/kap_formal_sched_chk.sv
 dv/checkers/kap_formal_commit_chk.sv
+dv/checkers/kap_ram_rows_chk.sv
 dv/checkers/kap_binds_common.sv
 dv/checkers/kap_binds_sp.sv
 dv/checkers/kap_binds_cgen.sv

@@ -4,6 +4,7 @@
 -f rtl/acq/kap_acq.f
 dv/checkers/kap_reset_seen.sv
 dv/checkers/kap_fifo_chk.sv
+dv/checkers/kap_ram_rows_chk.sv
 dv/checkers/kap_binds_common.sv
 dv/checkers/kap_formal_fifo_chk.sv
 dv/checkers/kap_formal_async_fifo_chk.sv

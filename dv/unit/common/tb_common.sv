@@ -7,7 +7,8 @@ module tb_common;
   localparam RAMS_1R1W = 6;
   localparam RAMS_SP = 6;
   localparam FIFOS = 7;
-  localparam BLOCKS = RAMS_1R1W + RAMS_SP + FIFOS + 1;
+  localparam RAMS_ROWS = 5;
+  localparam BLOCKS = RAMS_1R1W + RAMS_SP + FIFOS + 1 + RAMS_ROWS;
 
   logic clk = 1'b0;
   logic start = 1'b0;
@@ -282,6 +283,84 @@ module tb_common;
       .done  (done[19]),
       .errors(errors[19]),
       .checks(checks[19])
+  );
+
+  // ---------------------------------------------------------------------
+  // Row-buffered one-port RAMs, listed as rows x words x width
+
+  tb_common_ram_rows #(
+      .NAME  ("rows 256x8x32"),
+      .WIDTH (32),
+      .WORDS (8),
+      .ROWS  (256),
+      .ROW_W (8),
+      .WORD_W(3)
+  ) u_rows_256x8x32 (
+      .clk   (clk),
+      .start (start),
+      .done  (done[20]),
+      .errors(errors[20]),
+      .checks(checks[20])
+  );
+
+  tb_common_ram_rows #(
+      .NAME  ("rows 171x6x42"),
+      .WIDTH (42),
+      .WORDS (6),
+      .ROWS  (171),
+      .ROW_W (8),
+      .WORD_W(3)
+  ) u_rows_171x6x42 (
+      .clk   (clk),
+      .start (start),
+      .done  (done[21]),
+      .errors(errors[21]),
+      .checks(checks[21])
+  );
+
+  tb_common_ram_rows #(
+      .NAME  ("rows 86x6x42"),
+      .WIDTH (42),
+      .WORDS (6),
+      .ROWS  (86),
+      .ROW_W (7),
+      .WORD_W(3)
+  ) u_rows_86x6x42 (
+      .clk   (clk),
+      .start (start),
+      .done  (done[22]),
+      .errors(errors[22]),
+      .checks(checks[22])
+  );
+
+  tb_common_ram_rows #(
+      .NAME  ("rows 43x6x42"),
+      .WIDTH (42),
+      .WORDS (6),
+      .ROWS  (43),
+      .ROW_W (6),
+      .WORD_W(3)
+  ) u_rows_43x6x42 (
+      .clk   (clk),
+      .start (start),
+      .done  (done[23]),
+      .errors(errors[23]),
+      .checks(checks[23])
+  );
+
+  tb_common_ram_rows #(
+      .NAME  ("rows 22x6x42"),
+      .WIDTH (42),
+      .WORDS (6),
+      .ROWS  (22),
+      .ROW_W (5),
+      .WORD_W(3)
+  ) u_rows_22x6x42 (
+      .clk   (clk),
+      .start (start),
+      .done  (done[24]),
+      .errors(errors[24]),
+      .checks(checks[24])
   );
 
   // ---------------------------------------------------------------------
