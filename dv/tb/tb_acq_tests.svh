@@ -2992,6 +2992,357 @@ task automatic test_acq_fe_shift_13();
 endtask
 
 // ----------------------------------------------------------------------------
+// Host reads of the correlation registers all through the first search after a core
+// reset. The reset cuts a request whose first code has already published its sums, so
+// the search after it starts with nothing published. Until an INFO read shows valid,
+// every DATA read before it must return 0. A later DATA read belongs to a code when the
+// INFO reads on both sides of it name that code, and its index is known once INDEX has
+// been read after the first publication.
+bit acq_stream_on;
+bit acq_stream_done;
+int acq_stream_reads;
+int acq_stream_data;
+int acq_stream_early;
+int acq_stream_errors;
+longint acq_stream_first_valid;
+int acq_seen_entry[$];
+int unsigned acq_seen_index[$];
+int unsigned acq_seen_value[$];
+int unsigned acq_seen_info[$];
+
+// A broken design fails on nearly every read, so only the first few are printed
+function automatic void acq_stream_fail(input string text);
+  acq_stream_errors++;
+  if (acq_stream_errors <= 10) fail({"read stream: ", text});
+endfunction
+
+task automatic acq_corr_stream();
+  int unsigned address;
+  int unsigned value;
+  int resp;
+  bit published = 1'b0;
+  bit last = 1'b0;
+  int entry = -1;
+  bit index_known = 1'b0;
+  int unsigned index = 0;
+  int unsigned held_index[$];
+  int unsigned held_value[$];
+  int nonzero = 0;
+  int unsigned first_nonzero = 0;
+
+  acq_stream_reads = 0;
+  acq_stream_data = 0;
+  acq_stream_early = 0;
+  acq_stream_errors = 0;
+  acq_stream_first_valid = -1;
+  acq_seen_entry.delete();
+  acq_seen_index.delete();
+  acq_seen_value.delete();
+  acq_seen_info.delete();
+
+  // The stream ends on an INFO read, which places the DATA reads before it
+  while (!last) begin
+    last = !acq_stream_on;
+    if (last || host.rand_below(16) == 0) address = ACQ_CORR_INFO;
+    else if ((published && !index_known) || host.rand_below(64) == 0) address = ACQ_CORR_INDEX;
+    else address = ACQ_CORR_DATA;
+    host.axi_read(address, value, resp);
+    acq_stream_reads++;
+    if (resp != RESP_OKAY) begin
+      acq_stream_fail($sformatf("read of 0x%04x got response %0d", address, resp));
+      continue;
+    end
+
+    if (address == ACQ_CORR_DATA) begin
+      acq_stream_data++;
+      if (!published) begin
+        acq_stream_early++;
+        if (value != 0 && nonzero++ == 0) first_nonzero = value;
+      end else if (index_known) begin
+        held_index.push_back(index);
+        held_value.push_back(value);
+      end
+      index = (index + 1) % 2048;
+    end else if (address == ACQ_CORR_INDEX) begin
+      if (index_known && value != index) begin
+        acq_stream_fail($sformatf(
+                        "ACQ_CORR_INDEX %0d, expected %0d from the reads of ACQ_CORR_DATA since the last read of it",
+                        value,
+                        index
+                        ));
+      end else if (value > 2047) begin
+        acq_stream_fail($sformatf("ACQ_CORR_INDEX 0x%08x has reserved bits set", value));
+      end
+      index = value % 2048;
+      index_known = published;
+    end else if (!value[0]) begin
+      if (published) acq_stream_fail($sformatf("ACQ_CORR_INFO 0x%08x, valid cleared again", value));
+      else if (value != 0)
+        acq_stream_fail($sformatf("ACQ_CORR_INFO 0x%08x with valid clear, expected 0", value));
+      if (nonzero > 0) begin
+        acq_stream_fail($sformatf(
+                        "%0d reads of ACQ_CORR_DATA with no sums published returned other than 0, the first 0x%08x",
+                        nonzero,
+                        first_nonzero
+                        ));
+      end
+    end else begin
+      if (!published) begin
+        acq_stream_first_valid = host.last_read_accept;
+      end else if (int'(value[12:8]) == entry) begin
+        foreach (held_index[k]) begin
+          acq_seen_entry.push_back(entry);
+          acq_seen_index.push_back(held_index[k]);
+          acq_seen_value.push_back(held_value[k]);
+        end
+      end else if (int'(value[12:8]) < entry) begin
+        acq_stream_fail($sformatf(
+                        "ACQ_CORR_INFO 0x%08x names entry %0d after entry %0d", value, value[12:8], entry
+                        ));
+      end
+      published = 1'b1;
+      entry = int'(value[12:8]);
+      acq_seen_info.push_back(value);
+    end
+
+    // INFO closes a window of DATA reads
+    if (address == ACQ_CORR_INFO) begin
+      nonzero = 0;
+      held_index.delete();
+      held_value.delete();
+    end
+  end
+  if (acq_stream_errors > 10)
+    fail($sformatf("read stream: %0d errors in all, the first 10 shown", acq_stream_errors));
+endtask
+
+// The stream's reads of one code against its result. With all 2,048 sums read they
+// go to the model as acq_check_published would read them, so the model search of the
+// code must be the last one run.
+task automatic acq_check_stream_code(input acq_words_t w, input int entry, input string what,
+                                     output int covered);
+  int unsigned sums[2048];
+  bit seen[2048];
+  int unsigned want_info = {w[0][31:24], 3'd0, w[0][20:16], 3'd0, w[0][12:8], 7'd0, 1'b1};
+  int tau = int'(w[7][10:0]);
+  int reads = 0;
+  int moved = 0;
+  int above = 0;
+  int wrong_info = 0;
+  string first = "";
+  real error_db;
+  real peak_error;
+  int peak;
+  int peak_tau;
+  int second;
+  string label = $sformatf("%s, entry %0d", what, entry);
+
+  foreach (acq_seen_info[k]) begin
+    if (int'(acq_seen_info[k][12:8]) == entry && acq_seen_info[k] != want_info) begin
+      if (wrong_info++ == 0) first = $sformatf("0x%08x", acq_seen_info[k]);
+    end
+  end
+  if (wrong_info > 0) begin
+    fail($sformatf(
+         "%s: %0d reads of ACQ_CORR_INFO for this code, the first %s, expected 0x%08x",
+         label,
+         wrong_info,
+         first,
+         want_info
+         ));
+  end
+
+  // Every read of an index gives one value, and the result's peak rules hold
+  covered = 0;
+  foreach (acq_seen_entry[k]) begin
+    int index = int'(acq_seen_index[k]);
+    int unsigned value = acq_seen_value[k];
+    int d = index > tau ? index - tau : tau - index;
+    if (acq_seen_entry[k] != entry) continue;
+    if (2048 - d < d) d = 2048 - d;
+    reads++;
+    if (seen[index] && sums[index] != value) begin
+      if (moved++ == 0) begin
+        first = $sformatf("index %0d read 0x%08x, then 0x%08x", index, sums[index], value);
+      end
+    end else if (value > w[5] || (index == tau && value != w[5]) || (d > 2 && value > w[6])) begin
+      if (above++ == 0) begin
+        first = $sformatf("index %0d read %0d against PEAK %0d at %0d, SECOND %0d", index, value,
+                          w[5], tau, w[6]);
+      end
+    end
+    if (!seen[index]) covered++;
+    seen[index] = 1'b1;
+    sums[index] = value;
+  end
+  if (moved > 0)
+    fail($sformatf("%s: the published sums changed under %0d reads, %s", label, moved, first));
+  if (above > 0) begin
+    fail($sformatf("%s: %0d published sums break the result's peak words, %s", label, above, first
+         ));
+  end
+  host.note($sformatf("%s: %0d reads of its published sums cover %0d of 2,048", label, reads,
+                      covered));
+  if (covered < 2048) return;
+
+  for (int t = 0; t < 2048; t++) kap_acq_dpi_put_sum(t, int'(sums[t]));
+  if (!kap_acq_dpi_compare_sums(int'(w[0][20:16]), error_db, peak_error)) begin
+    fail($sformatf(
+         "%s: sums read during the search %.1f dB below the reference (limit 40), peak %.2f %% off (limit 2)",
+         label,
+         error_db,
+         100.0 * peak_error
+         ));
+  end
+  kap_acq_dpi_published_peak(peak, peak_tau, second);
+  if (w[5] != peak || tau != peak_tau || w[6] != second) begin
+    fail($sformatf(
+         "%s: result PEAK %0d tau %0d SECOND %0d, sums read during the search give %0d, %0d, %0d",
+         label,
+         w[5],
+         tau,
+         w[6],
+         peak,
+         peak_tau,
+         second
+         ));
+  end
+endtask
+
+task automatic test_acq_corr_reads_after_reset();
+  acq_settings_t s;
+  int tag;
+  int cut_tag;
+  bit ok;
+  longint start;
+  longint push_time;
+  longint done_time;
+  longint t_close;
+  int unsigned info;
+  int unsigned status;
+  int unsigned final_sums[2048];
+  int covered;
+  int mismatches = 0;
+  int checked = 0;
+  int host_reads;
+  acq_words_t results[$];
+  acq_outcome_t out;
+
+  acq_setup(10.0, 100.0, 0.5, 2.0, 40.0);
+  void'(kap_dpi_if_add_gps(11, 800.0, 321.7, 48.0, 1));
+  void'(kap_dpi_if_add_gps(24, 300.0, 655.2, 48.0, 1));
+  bring_up();
+  acq_table_gps(0, 11);
+  acq_table_gps(1, 17);
+  acq_table_gps(2, 24);
+  s = acq_default_settings();
+  s.codes = 32'h7;
+  s.bin_count = 4;
+  s.bin_start = acq_doppler_word(0.0);
+  s.noncoh = 4;
+
+  // A request cut by the reset while its second code runs
+  acq_apply(s);
+  acq_push_ok(cut_tag, "cut request");
+  start = acq_core_cycles;
+  do begin
+    host.core_wait(200);
+    host.read_reg(ACQ_CORR_INFO, info);
+  end while (!info[0] && acq_core_cycles - start < 2_000_000);
+  if (!info[0]) fail("cut request: no sums published before the reset");
+  host.core_wait(2000 + int'(host.rand_below(4000)));
+  acq_status(status);
+  if (!status[ACQ_ST_BUSY]) fail("cut request: complete before the reset");
+  core_reset_pulse(40 + int'(host.rand_below(40)));
+  acq_regs = acq_reset_settings();
+  acq_next_tag = 1;
+  acq_era = 0;
+
+  // Reads back to back from the release to the last result
+  acq_stream_on = 1'b1;
+  acq_stream_done = 1'b0;
+  host.ready_delay_max = 0;
+  host_reads = int'(host.read_count);
+  fork
+    begin
+      acq_corr_stream();
+      acq_stream_done = 1'b1;
+    end
+  join_none
+  acq_table_gps(0, 11);
+  acq_table_gps(1, 17);
+  acq_table_gps(2, 24);
+  acq_apply(s);
+  acq_push_ok(tag, "first search");
+  push_time = acq_push_time;
+  acq_poll = 100;
+  acq_wait_done(tag, 2_000_000, "first search", done_time);
+  acq_stream_on = 1'b0;
+  wait (acq_stream_done);
+  host_reads = int'(host.read_count) - host_reads;
+  host.ready_delay_max = 3;
+  if (acq_stream_reads < 1000)
+    fail($sformatf("first search: only %0d reads during the search", acq_stream_reads));
+
+  // Results, each followed by the stream's reads of its published sums
+  acq_check_snapshot(acq_req[tag], 0, push_time, push_time + 6 * core_half, "first search", ok);
+  t_close = kap_acq_dpi_time_of(kap_acq_dpi_snap_close(0));
+  if (acq_stream_first_valid < 0) begin
+    fail("first search: no read of ACQ_CORR_INFO showed published sums");
+  end else if (t_close >= 0 && acq_stream_first_valid < t_close) begin
+    fail($sformatf(
+         "first search: ACQ_CORR_INFO valid at %0d ps, before the snapshot closed at %0d ps",
+         acq_stream_first_valid,
+         t_close
+         ));
+  end
+  if (ok) begin
+    acq_take_results(3, 200_000, "first search", results);
+    foreach (results[k]) begin
+      acq_check_result(results[k], tag, k, "first search", out);
+      if (k != 1 && !out.detected)
+        fail($sformatf("first search: entry %0d at 48 dB-Hz not detected", k));
+      acq_check_stream_code(results[k], k, "first search", covered);
+      if (k == 0 && covered < 2048)
+        fail($sformatf("first search: the reads covered %0d of the first code's sums", covered));
+      checked++;
+    end
+  end
+
+  foreach (acq_seen_info[k]) begin
+    if (!s.codes[acq_seen_info[k][12:8]] || acq_seen_info[k][31:24] != tag[7:0]) begin
+      fail($sformatf("first search: ACQ_CORR_INFO 0x%08x names no code of the request",
+                     acq_seen_info[k]));
+      break;
+    end
+  end
+
+  // The last code's sums, read out now, against the reads of them during the search
+  if (results.size() == 3) begin
+    acq_check_published(results[2], "first search");
+    host.write_reg(ACQ_CORR_INDEX, 0);
+    for (int t = 0; t < 2048; t++) host.read_reg(ACQ_CORR_DATA, final_sums[t]);
+    foreach (acq_seen_entry[k]) begin
+      if (acq_seen_entry[k] == 2 && acq_seen_value[k] != final_sums[acq_seen_index[k]])
+        mismatches++;
+    end
+    if (mismatches > 0) begin
+      fail($sformatf("first search: %0d reads of the last code's sums differ from the readout",
+                     mismatches));
+    end
+  end
+  acq_expect_queue_empty("first search");
+
+  $display(
+      "acq_corr_reads_after_reset: %0d host reads during the first search, %0d of the correlation registers (%0d of ACQ_CORR_DATA, %0d before any sums were published), %0d results checked",
+      host_reads, acq_stream_reads, acq_stream_data, acq_stream_early, checked);
+  result_detail = $sformatf(
+      ", %0d reads of the correlation registers during the search, %0d results checked",
+      acq_stream_reads, checked);
+  acq_finish();
+endtask
+
+// ----------------------------------------------------------------------------
 function automatic bit is_acq_test(input string name);
   return name.len() > 4 && name.substr(0, 3) == "acq_";
 endfunction
@@ -3016,6 +3367,7 @@ task automatic run_acq_test(input string name);
     "acq_read_during_write": test_acq_read_during_write();
     "acq_zero_snapshot": test_acq_zero_snapshot();
     "acq_fe_shift_13": test_acq_fe_shift_13();
+    "acq_corr_reads_after_reset": test_acq_corr_reads_after_reset();
     default: begin
       $display("FAIL %s seed %0d: no such test", name, seed);
       $error("unknown test");
