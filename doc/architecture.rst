@@ -51,10 +51,67 @@ Units
    * - ``kap_acqseq``
      - request queue, code table, code FFT, per-bin correlation, non-coherent sums, peak search, fine frequency, result queue
 
-The shared wrappers are ``kap_ram_sp``, ``kap_ram_1r1w``, ``kap_sync_bit``,
-``kap_sync_rst``, ``kap_async_fifo`` and ``kap_fifo``. Every RAM goes through one of the
-two RAM wrappers, which map arrays over 4,096 bits to the ASAP7 platform's fakeram and
-fakeregfile macros when ``KAP_ASAP7_MACROS`` is defined.
+The shared wrappers are ``kap_ram_sp``, ``kap_ram_1r1w``, ``kap_ram_rows``,
+``kap_sync_bit``, ``kap_sync_rst``, ``kap_async_fifo`` and ``kap_fifo``. Every RAM goes
+through one of the three RAM wrappers, which map arrays over 4,096 bits to the ASAP7
+platform's fakeram and fakeregfile macros when ``KAP_ASAP7_MACROS`` is defined.
+
+RAMs
+----
+
+The channel stores, the dump queue, the measurement FIFO, the latch results and the
+result queue are two-port RAMs (``kap_ram_1r1w``) on the platform's register files, and
+the snapshot ring and the loop state are single-port RAMs (``kap_ram_sp``). The largest
+register file holds 128 words, so the acquisition stores would take many of them: the
+non-coherent buffers and the code spectrum alone came to 80, and the FFT delay lines to
+30 more, which left kap_acqseq with more nets than tracks at their pin columns.
+
+Those stores are read and written in a fixed order, so they use ``kap_ram_rows``
+instead: a single-port RAM that keeps several words in each row. The first words of a
+row are held in flops and the last one writes the whole row. A read of a row's first
+word fetches the row, and the other words come from a copy of it, so a stream still
+moves one word in and one word out per cycle with one cycle of read latency. The RAM has
+one port, so a row fetch must never fall in the cycle of a row write on the same RAM,
+which means that a stream's write must not trail its read by a multiple of the words per
+row. The ``kap_ram_rows`` checker asserts this on every instance.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 14 40
+
+   * - store
+     - words
+     - words per row
+     - access
+   * - non-coherent buffers, three
+     - 2,048 × 32 bits each
+     - 8
+     - the running sums are fetched at s0 and written back at s4, four sums later; the host reads the published buffer with a fetch per read
+   * - code spectrum, two buffers
+     - 2,048 × 32 bits each
+     - 8
+     - a code frame writes one buffer while correlation frames read the other, in the forward engine's output order
+   * - FFT delay lines of 128 words and more
+     - 128 to 1,024 × 42 bits
+     - 6
+     - written and read every cycle through slot counters of their own
+
+Each non-coherent buffer and each spectrum buffer is one fakeram7_256x256. The sums stay
+in the order in which the inverse engine delivers them, which is the code phase order, so
+the host's read address is the row and word directly. The forward engine delivers both
+code and correlation frames in bit-reversed order, so the spectrum is kept in arrival
+order, the bit reverse of the frequency index. The host reads only the published
+buffer, which no stream role holds, and a read while no buffer is published touches no
+RAM.
+
+A delay line of ``D`` words keeps ``ceil(D/6)`` rows, and its read runs ``D - 2`` slots
+behind its write, which with the RAM read and the read register gives a delay of exactly
+``D``. Fetches then fall where the write slot is ``D - 2`` modulo 6, and row writes where
+it is 5, so they never meet while ``D - 1`` is not a multiple of 6, which holds for 128,
+256, 512 and 1,024. After a reset a line reads nothing until its read slot reaches a row
+boundary, because the words before it are not line data. Lines of 64 words and less stay
+in flops. Each engine has seven macros: a fakeram7_256x256 for 1,024 words, four
+fakeram7_128x64 side by side for 512, and a fakeram7_64x256 each for 256 and 128.
 
 The pass
 --------
@@ -169,5 +226,5 @@ comes from a small per-segment marker store instead of a search. This adds at mo
 The sequencer has no separate scan pass. The peak and the second peak are tracked while
 the non-coherent sums stream past, and the three non-coherent buffers rotate as the
 current bin, the best bin so far and the previous code's best bin, which firmware can
-read back. The code spectrum is one two-port RAM of 4,096 words, the same bits as the
-two 2,048-word halves of a double buffer.
+read back. The code spectrum is double-buffered, one buffer per code, and the code FFT
+runs at most one code ahead, so no spectrum buffer is read and written in one frame.

@@ -237,3 +237,30 @@ from the specification.
      - high
      - An update is taken only if it leaves the zero on or inside the unit circle, or moves it inwards. In the same model runs every M and MU then ran without saturation.
      - ``imf_cw_pulses``; unit run ``imf_random``
+
+Acquisition stores review
+-------------------------
+
+The move of the non-coherent buffers, the code spectrum and the FFT delay lines to
+single-port RAMs with several words per row was reviewed as a change of the plan, by a
+reviewer who had the requirements, the plan and the affected RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RAM-1
+     - After a core reset no buffer is published, yet the published-buffer pointer names the buffer that the first code's bin 1 sums into. A firmware read of the correlation data, which returns 0, still enables that RAM. With one port the read lands on a row fetch or a row write of the running sums, and a row of sums is lost or read stale in the first search after reset.
+     - medium
+     - The host reads only the published buffer, which no stream role holds, and a read while no buffer is published touches no RAM.
+     - ``acq_corr_reads_after_reset``; the ncoh checker's ``a_host_published``, ``a_published_port`` and ``a_published_write``
+   * - RAM-2
+     - The non-coherent buffers at 4 sums per row with the read-modify-write pipeline of the time: row r is fetched when sum 4r enters and written 8 cycles later, in the cycle in which row r + 2 is fetched. The port is taken twice every 4 cycles, and a checker that compares rows never fires.
+     - medium
+     - The rule is per RAM: a stream's write must not trail its read by a multiple of the words per row. The sums use 8 per row with a lag of 4, the delay lines 6 per row with lengths whose ``D - 1`` is not a multiple of 6.
+     - the ``kap_ram_rows`` checker's ``a_one_access`` on every instance, with a deliberate checker fault; ``common_unit`` and ``common_macros_unit`` at every configuration used
