@@ -821,15 +821,54 @@ endtask
 
 // Published sums of the last code against the model's reference of the same bin;
 // the model search of that code must be the last one run
-task automatic acq_check_published(input acq_words_t w, input string what);
-  int unsigned info;
-  int unsigned data;
-  int unsigned index;
+// Sums of one code against the model search run last, and the result's peak words
+// against the peak rules on those sums
+task automatic acq_compare_sums(input acq_words_t w, input int unsigned sums[2048],
+                                input string what, input string source);
   real error_db;
   real peak_error;
   int peak;
   int tau;
   int second;
+
+  for (int t = 0; t < 2048; t++) kap_acq_dpi_put_sum(t, int'(sums[t]));
+  if (!kap_acq_dpi_compare_sums(int'(w[0][20:16]), error_db, peak_error)) begin
+    fail($sformatf(
+         "%s: %s %.1f dB below the reference (limit 40), peak %.2f %% off (limit 2)",
+         what,
+         source,
+         error_db,
+         100.0 * peak_error
+         ));
+  end
+  host.note($sformatf(
+            "%s: %s: error %.1f dB below the reference, peak %.3f %% off",
+            what,
+            source,
+            error_db,
+            100.0 * peak_error
+            ));
+
+  kap_acq_dpi_published_peak(peak, tau, second);
+  if (w[5] != peak || w[7][10:0] != tau || w[6] != second) begin
+    fail($sformatf(
+         "%s: result PEAK %0d tau %0d SECOND %0d, %s give %0d, %0d, %0d",
+         what,
+         w[5],
+         w[7][10:0],
+         w[6],
+         source,
+         peak,
+         tau,
+         second
+         ));
+  end
+endtask
+
+task automatic acq_check_published(input acq_words_t w, input string what);
+  int unsigned info;
+  int unsigned index;
+  int unsigned sums[2048];
 
   host.read_reg(ACQ_CORR_INFO, info);
   if (!info[0] || info[12:8] != w[0][12:8] || info[20:16] != w[0][20:16] || info[31:24] != w[0][31:24]) begin
@@ -837,41 +876,10 @@ task automatic acq_check_published(input acq_words_t w, input string what);
          "%s: ACQ_CORR_INFO 0x%08x does not name the result's code, bin and tag", what, info));
   end
   host.write_reg(ACQ_CORR_INDEX, 0);
-  for (int t = 0; t < 2048; t++) begin
-    host.read_reg(ACQ_CORR_DATA, data);
-    kap_acq_dpi_put_sum(t, int'(data));
-  end
+  for (int t = 0; t < 2048; t++) host.read_reg(ACQ_CORR_DATA, sums[t]);
   host.read_reg(ACQ_CORR_INDEX, index);
   if (index != 0) fail($sformatf("%s: ACQ_CORR_INDEX %0d after 2,048 reads", what, index));
-  if (!kap_acq_dpi_compare_sums(int'(w[0][20:16]), error_db, peak_error)) begin
-    fail($sformatf(
-         "%s: published sums %.1f dB below the reference (limit 40), peak %.2f %% off (limit 2)",
-         what,
-         error_db,
-         100.0 * peak_error
-         ));
-  end
-  host.note($sformatf(
-            "%s: published sums: error %.1f dB below the reference, peak %.3f %% off",
-            what,
-            error_db,
-            100.0 * peak_error
-            ));
-
-  // The result's peak words follow the peak rules on the published sums
-  kap_acq_dpi_published_peak(peak, tau, second);
-  if (w[5] != peak || w[7][10:0] != tau || w[6] != second) begin
-    fail($sformatf(
-         "%s: result PEAK %0d tau %0d SECOND %0d, published sums give %0d, %0d, %0d",
-         what,
-         w[5],
-         w[7][10:0],
-         w[6],
-         peak,
-         tau,
-         second
-         ));
-  end
+  acq_compare_sums(w, sums, what, "published sums");
 endtask
 
 // Truth of a synthesizer satellite at the snapshot: code phase in chips at T_s and the
@@ -3117,7 +3125,7 @@ task automatic acq_corr_stream();
 endtask
 
 // The stream's reads of one code against its result. With all 2,048 sums read they
-// go to the model as acq_check_published would read them, so the model search of the
+// go through acq_compare_sums as the published readout does, so the model search of the
 // code must be the last one run.
 task automatic acq_check_stream_code(input acq_words_t w, input int entry, input string what,
                                      output int covered);
@@ -3130,11 +3138,6 @@ task automatic acq_check_stream_code(input acq_words_t w, input int entry, input
   int above = 0;
   int wrong_info = 0;
   string first = "";
-  real error_db;
-  real peak_error;
-  int peak;
-  int peak_tau;
-  int second;
   string label = $sformatf("%s, entry %0d", what, entry);
 
   foreach (acq_seen_info[k]) begin
@@ -3184,29 +3187,7 @@ task automatic acq_check_stream_code(input acq_words_t w, input int entry, input
   host.note($sformatf("%s: %0d reads of its published sums cover %0d of 2,048", label, reads,
                       covered));
   if (covered < 2048) return;
-
-  for (int t = 0; t < 2048; t++) kap_acq_dpi_put_sum(t, int'(sums[t]));
-  if (!kap_acq_dpi_compare_sums(int'(w[0][20:16]), error_db, peak_error)) begin
-    fail($sformatf(
-         "%s: sums read during the search %.1f dB below the reference (limit 40), peak %.2f %% off (limit 2)",
-         label,
-         error_db,
-         100.0 * peak_error
-         ));
-  end
-  kap_acq_dpi_published_peak(peak, peak_tau, second);
-  if (w[5] != peak || tau != peak_tau || w[6] != second) begin
-    fail($sformatf(
-         "%s: result PEAK %0d tau %0d SECOND %0d, sums read during the search give %0d, %0d, %0d",
-         label,
-         w[5],
-         tau,
-         w[6],
-         peak,
-         peak_tau,
-         second
-         ));
-  end
+  acq_compare_sums(w, sums, label, "sums read during the search");
 endtask
 
 task automatic test_acq_corr_reads_after_reset();
