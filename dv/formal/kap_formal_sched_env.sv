@@ -386,7 +386,8 @@ module kap_formal_sched_env (
   end
 
   // Induction lemmas, in three groups: the scheduler's own state (legal state
-  // and step count, host and seek handshakes, the next sequence number), the
+  // and step count, host and seek handshakes, the next sequence number, the
+  // one-hot channel and kind classes kept beside commit_ch and commit_kind), the
   // correlator model (windows of one channel never overlap, and a window that
   // found the flag set carries the recorded sequence number and still sees the
   // flag), and the cycles spent so far on the commit in each state.
@@ -395,6 +396,11 @@ module kap_formal_sched_env (
   wire [KAP_LOOP_STEP_W-1:0] count = dut.count;
   wire busy_ch_valid = ({1'b0, dut.commit_ch} < CHANNEL_COUNT);
   wire [KAP_SEQ_W-1:0] busy_ch_seq = dut.seq >> (dut.commit_ch * KAP_SEQ_W);
+  wire [KAP_MAX_CHANNELS-1:0] busy_ch_bit =
+      {{(KAP_MAX_CHANNELS - 1) {1'b0}}, 1'b1} << dut.commit_ch;
+  wire busy_update = (dut.commit_kind == KAP_KIND_RECONF) || (dut.commit_kind == KAP_KIND_RETUNE);
+  wire busy_start = (dut.commit_kind == KAP_KIND_START) || (dut.commit_kind == KAP_KIND_START_HO);
+  wire busy_stop = (dut.commit_kind == KAP_KIND_STOP);
 
   always @* begin
     if (rst_n && started) begin
@@ -413,6 +419,10 @@ module kap_formal_sched_env (
       a_lemma_busy_ch : assert ((state == IDLE) || (state == REFUSE) || busy_ch_valid);
       a_lemma_next_seq :
       assert ((state == IDLE) || !busy_ch_valid || (dut.next_seq == busy_ch_seq + 1'b1));
+      a_lemma_commit_sel : assert (dut.commit_sel == busy_ch_bit[CHANNELS-1:0]);
+      a_lemma_new_kind :
+      assert ((dut.new_is_update == busy_update) && (dut.new_is_start == busy_start) &&
+              (dut.new_is_stop == busy_stop));
     end
   end
 

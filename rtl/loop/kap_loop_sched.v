@@ -2,7 +2,10 @@
 // increment, the handoff propagation and the code generator seek, and is then
 // decided in one cycle against the channel's pending state and activity, never
 // while the correlator has the channel in flight. The shadow bank, the pending
-// flags and kinds and the commit sequence numbers live here.
+// flags and kinds and the commit sequence numbers live here. We keep the
+// committing channel as a one-hot register beside commit_ch and run the merge
+// table in every channel on its own flags, so the decision reaches the 64
+// channels through one shallow gate instead of a select and a decode.
 module kap_loop_sched #(
     parameter CHANNELS    = 64,
     parameter HAS_GLONASS = 1
@@ -97,6 +100,7 @@ module kap_loop_sched #(
 
   localparam integer CHANNEL_LIMIT = CHANNELS;
   localparam [KAP_CH_W:0] CHANNEL_COUNT = CHANNEL_LIMIT[KAP_CH_W:0];
+  localparam [CHANNELS-1:0] CHANNEL_ZERO_SEL = 1;
 
   // Staged fields
   wire stg_mode = host_stg[ST_MODE_BIT];
@@ -123,8 +127,13 @@ module kap_loop_sched #(
   reg [KAP_LOOP_SCHED_STATE_W-1:0] state;
   reg [KAP_LOOP_STEP_W-1:0] count;
   reg [KAP_CH_W-1:0] commit_ch;
+  reg [CHANNELS-1:0] commit_sel;
   reg [KAP_KIND_W-1:0] commit_kind;
-  reg [KAP_SEQ_W-1:0] next_seq;
+  reg new_is_update;
+  reg new_is_start;
+  reg new_is_stop;
+  reg [KAP_SEQ_W-1:0] commit_seq;
+  wire [KAP_SEQ_W-1:0] next_seq;
   reg done;
   reg err;
 
@@ -157,11 +166,17 @@ module kap_loop_sched #(
   wire [KAP_CHIP_W-1:0] code_len = glonass ? KAP_LEN_GLO : KAP_LEN_GOLD;
 
   wire commit_ch_valid = ({1'b0, host_commit_ch} < CHANNEL_COUNT);
+  wire [CHANNELS-1:0] host_commit_sel;
   wire commit_kind_valid = (host_commit_kind <= KAP_KIND_STOP);
   wire kind_takes_words = (commit_kind == KAP_KIND_RECONF) ||
       (commit_kind == KAP_KIND_START) || (commit_kind == KAP_KIND_START_HO);
   wire host_kind_takes_words = (host_commit_kind == KAP_KIND_RECONF) ||
       (host_commit_kind == KAP_KIND_START) || (host_commit_kind == KAP_KIND_START_HO);
+  wire host_is_update = (host_commit_kind == KAP_KIND_RECONF) ||
+      (host_commit_kind == KAP_KIND_RETUNE);
+  wire host_is_start = (host_commit_kind == KAP_KIND_START) ||
+      (host_commit_kind == KAP_KIND_START_HO);
+  wire host_is_stop = (host_commit_kind == KAP_KIND_STOP);
 
   // Limit checks
   wire inc_in_range = (result[KAP_LOOP_ACC_W-1:KAP_LOOP_INC_LSB+KAP_LOOP_INC_W] == 0) &&
@@ -172,35 +187,38 @@ module kap_loop_sched #(
   wire check_refused = mode_refused || !inc_in_range || chip_refused ||
       ((commit_kind == KAP_KIND_START_HO) && ts_late);
 
-  // Chip count chunk for the fold, n bits at a time
-  reg [KAP_CHIP_W-1:0] fold_chunk;
-  wire [KAP_CHIP_W:0] fold_total = {1'b0, fold_acc} + {1'b0, fold_chunk};
-  wire [KAP_CHIP_W-1:0] fold_gold = fold_total[KAP_CHIP_W-1:0] +
-      {{(KAP_CHIP_W - 1) {1'b0}}, fold_total[KAP_CHIP_W]};
-  wire [KAP_CHIP_W-1:0] fold_glo = {1'b0, fold_total[KAP_CHIP_W-2:0]} +
-      {{(KAP_CHIP_W - 1) {1'b0}}, fold_total[KAP_CHIP_W-1]};
+  // Chip count fold, n bits a cycle. Both code lengths are folded side by side
+  // and the mode selects only the finished sum, because it arrives late from
+  // the staging registers.
+  reg [KAP_CHIP_W-1:0] gold_chunk;
+  reg [KAP_CHIP_W-1:0] glo_chunk;
   wire [KAP_LOOP_CHIP_COUNT_W-1:0] chip_count = result[KAP_LOOP_ACC_W-1:32];
 
+  wire [KAP_CHIP_W:0] gold_total = {1'b0, fold_acc} + {1'b0, gold_chunk};
+  wire [KAP_CHIP_W-1:0] fold_gold = gold_total[KAP_CHIP_W-1:0] +
+      {{(KAP_CHIP_W - 1) {1'b0}}, gold_total[KAP_CHIP_W]};
+  wire [KAP_CHIP_W:0] glo_total = {1'b0, fold_acc} + {1'b0, glo_chunk};
+  wire [KAP_CHIP_W-1:0] fold_glo = {1'b0, glo_total[KAP_CHIP_W-2:0]} +
+      {{(KAP_CHIP_W - 1) {1'b0}}, glo_total[KAP_CHIP_W-1]};
+
   always @(*) begin
-    if (glonass) begin
-      case (count)
-        5'd0: fold_chunk = {1'b0, chip_count[8:0]};
-        5'd1: fold_chunk = {1'b0, chip_count[17:9]};
-        5'd2: fold_chunk = {1'b0, chip_count[26:18]};
-        5'd3: fold_chunk = {1'b0, chip_count[35:27]};
-        5'd4: fold_chunk = {1'b0, chip_count[44:36]};
-        default: fold_chunk = {9'd0, chip_count[45]};
-      endcase
-    end else begin
-      case (count)
-        5'd0: fold_chunk = chip_count[9:0];
-        5'd1: fold_chunk = chip_count[19:10];
-        5'd2: fold_chunk = chip_count[29:20];
-        5'd3: fold_chunk = chip_count[39:30];
-        5'd4: fold_chunk = {4'd0, chip_count[45:40]};
-        default: fold_chunk = {KAP_CHIP_W{1'b0}};
-      endcase
-    end
+    case (count)
+      5'd0: glo_chunk = {1'b0, chip_count[8:0]};
+      5'd1: glo_chunk = {1'b0, chip_count[17:9]};
+      5'd2: glo_chunk = {1'b0, chip_count[26:18]};
+      5'd3: glo_chunk = {1'b0, chip_count[35:27]};
+      5'd4: glo_chunk = {1'b0, chip_count[44:36]};
+      default: glo_chunk = {9'd0, chip_count[45]};
+    endcase
+
+    case (count)
+      5'd0: gold_chunk = chip_count[9:0];
+      5'd1: gold_chunk = chip_count[19:10];
+      5'd2: gold_chunk = chip_count[29:20];
+      5'd3: gold_chunk = chip_count[39:30];
+      5'd4: gold_chunk = {4'd0, chip_count[45:40]};
+      default: gold_chunk = {KAP_CHIP_W{1'b0}};
+    endcase
   end
 
   // In-flight guard. The decision waits while the correlator holds the
@@ -218,10 +236,9 @@ module kap_loop_sched #(
     end
   end
 
-  // Per-channel flags widened to every channel number, so that any index reads
-  // a defined bit
+  // Status flags widened to every channel number, so that any index reads a
+  // defined bit
   wire [KAP_MAX_CHANNELS-1:0] pending_all;
-  wire [KAP_MAX_CHANNELS-1:0] active_all;
   wire [KAP_MAX_CHANNELS-1:0] carr_lock_all;
   wire [KAP_MAX_CHANNELS-1:0] code_lock_all;
   wire [KAP_MAX_CHANNELS-1:0] bit_sync_all;
@@ -229,43 +246,31 @@ module kap_loop_sched #(
   generate
     if (CHANNELS < KAP_MAX_CHANNELS) begin : g_widen
       assign pending_all = {{(KAP_MAX_CHANNELS - CHANNELS) {1'b0}}, pending};
-      assign active_all = {{(KAP_MAX_CHANNELS - CHANNELS) {1'b0}}, corr_ch_active};
       assign carr_lock_all = {{(KAP_MAX_CHANNELS - CHANNELS) {1'b0}}, loop_carr_lock};
       assign code_lock_all = {{(KAP_MAX_CHANNELS - CHANNELS) {1'b0}}, loop_code_lock};
       assign bit_sync_all = {{(KAP_MAX_CHANNELS - CHANNELS) {1'b0}}, loop_bit_sync};
     end else begin : g_full
       assign pending_all = pending;
-      assign active_all = corr_ch_active;
       assign carr_lock_all = loop_carr_lock;
       assign code_lock_all = loop_code_lock;
       assign bit_sync_all = loop_bit_sync;
     end
   endgenerate
 
-  // Merge table
-  wire cur_pending = pending_all[commit_ch];
-  wire [KAP_KIND_W-1:0] cur_kind = pending_kind[commit_ch*KAP_KIND_W+:KAP_KIND_W];
-  wire cur_active = active_all[commit_ch];
-  wire cur_is_update = (cur_kind == KAP_KIND_RECONF) || (cur_kind == KAP_KIND_RETUNE);
-  wire cur_is_start = (cur_kind == KAP_KIND_START) || (cur_kind == KAP_KIND_START_HO);
-  wire cur_is_stop = (cur_kind == KAP_KIND_STOP);
-  wire new_is_update = (commit_kind == KAP_KIND_RECONF) || (commit_kind == KAP_KIND_RETUNE);
-  wire new_is_start = (commit_kind == KAP_KIND_START) || (commit_kind == KAP_KIND_START_HO);
-  wire new_is_stop = (commit_kind == KAP_KIND_STOP);
-
-  wire table_write = (new_is_update && ((!cur_pending && cur_active) ||
-      (cur_pending && cur_is_update))) || (new_is_start && ((!cur_pending && !cur_active) ||
-      (cur_pending && cur_is_start))) || (new_is_stop && ((!cur_pending && cur_active) ||
-      (cur_pending && cur_is_update)));
-  wire table_cancel = new_is_stop && cur_pending && cur_is_start;
-  wire table_keep = new_is_stop && ((!cur_pending && !cur_active) || (cur_pending && cur_is_stop));
+  // Merge table outcome of every channel, masked by the committing channel
+  wire [CHANNELS-1:0] sel_write;
+  wire [CHANNELS-1:0] sel_cancel;
+  wire [CHANNELS-1:0] sel_keep;
   wire era_refused = (commit_kind == KAP_KIND_START_HO) && (stg_ho_era != sp_era);
 
-  // Decision cycle
+  // Decision cycle. Keep go within a few gates of registers, because it is the
+  // one net that reaches every channel.
   wire decide = (state == KAP_LOOP_SCHED_DECIDE) && !inflight_hit;
-  wire decide_write = decide && table_write && !era_refused;
-  wire decide_cancel = decide && table_cancel && !era_refused;
-  wire decide_okay = decide && (table_write || table_cancel || table_keep) && !era_refused;
+  wire go = decide && !era_refused;
+  wire decide_write = go && (|sel_write);
+  wire decide_cancel = go && (|sel_cancel);
+  wire decide_keep = go && (|sel_keep);
+  wire decide_okay = decide_write || decide_cancel || decide_keep;
 
   // Shadow entry
   wire [SHADOW_W-1:0] entry;
@@ -322,7 +327,12 @@ module kap_loop_sched #(
       state <= KAP_LOOP_SCHED_IDLE;
       count <= {KAP_LOOP_STEP_W{1'b0}};
       commit_ch <= {KAP_CH_W{1'b0}};
+      commit_sel <= CHANNEL_ZERO_SEL;
       commit_kind <= {KAP_KIND_W{1'b0}};
+      // The reset kind is a reconfigure
+      new_is_update <= 1'b1;
+      new_is_start <= 1'b0;
+      new_is_stop <= 1'b0;
       done <= 1'b0;
       err <= 1'b0;
     end else begin
@@ -332,8 +342,12 @@ module kap_loop_sched #(
         KAP_LOOP_SCHED_IDLE: begin
           count <= {KAP_LOOP_STEP_W{1'b0}};
           if (host_commit_valid) begin
-            commit_ch   <= host_commit_ch;
-            commit_kind <= host_commit_kind;
+            commit_ch     <= host_commit_ch;
+            commit_sel    <= host_commit_sel;
+            commit_kind   <= host_commit_kind;
+            new_is_update <= host_is_update;
+            new_is_start  <= host_is_start;
+            new_is_stop   <= host_is_stop;
             if (!commit_ch_valid || !commit_kind_valid) begin
               state <= KAP_LOOP_SCHED_REFUSE;
             end else if (host_kind_takes_words) begin
@@ -504,28 +518,53 @@ module kap_loop_sched #(
     end
   end
 
-  // Sequence number for the next accepted commit
+  // Sequence number for the next accepted commit. The channel's number is
+  // registered as it stands and incremented after the register, because the
+  // channel comes late from the host and the select already fills the cycle.
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
-      next_seq <= {KAP_SEQ_W{1'b0}};
+      // next_seq reads 0 from reset
+      commit_seq <= {KAP_SEQ_W{1'b1}};
     end else if ((state == KAP_LOOP_SCHED_IDLE) && host_commit_valid && commit_ch_valid) begin
-      next_seq <= seq[host_commit_ch*KAP_SEQ_W+:KAP_SEQ_W] + 1'b1;
+      commit_seq <= seq[host_commit_ch*KAP_SEQ_W+:KAP_SEQ_W];
     end
   end
 
+  assign next_seq = commit_seq + 1'b1;
+
   // Pending flags, kinds and sequence numbers. A set and a clear of one
   // channel in one cycle cannot happen under the in-flight rule, but the set
-  // wins if they do.
-  wire [KAP_SEQ_W-1:0] land_recorded = seq[corr_land_ch*KAP_SEQ_W+:KAP_SEQ_W];
-  wire land_match = corr_land_valid && ({1'b0, corr_land_ch} < CHANNEL_COUNT) &&
-      (corr_land_seq == land_recorded);
+  // wins if they do. Each channel compares the landed sequence number with its
+  // own, to keep a select by corr_land_ch off the 64 clears.
   genvar channel;
   generate
     for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_channel
       wire [KAP_CH_W-1:0] index = channel;
-      wire set = decide_write && (commit_ch == index);
-      wire clear = (decide_cancel && (commit_ch == index)) ||
-          (land_match && (corr_land_ch == index));
+      wire [KAP_KIND_W-1:0] held_kind = pending_kind[channel*KAP_KIND_W+:KAP_KIND_W];
+      wire [KAP_SEQ_W-1:0] held_seq = seq[channel*KAP_SEQ_W+:KAP_SEQ_W];
+      wire held = pending[channel];
+      wire active = corr_ch_active[channel];
+
+      // Merge table
+      wire held_update = held && ((held_kind == KAP_KIND_RECONF) ||
+          (held_kind == KAP_KIND_RETUNE));
+      wire held_start = held && ((held_kind == KAP_KIND_START) ||
+          (held_kind == KAP_KIND_START_HO));
+      wire held_stop = held && (held_kind == KAP_KIND_STOP);
+      wire table_write = ((new_is_update || new_is_stop) && ((!held && active) || held_update)) ||
+          (new_is_start && ((!held && !active) || held_start));
+      wire table_cancel = new_is_stop && held_start;
+      wire table_keep = new_is_stop && ((!held && !active) || held_stop);
+
+      assign host_commit_sel[channel] = (host_commit_ch == index);
+      assign sel_write[channel] = commit_sel[channel] && table_write;
+      assign sel_cancel[channel] = commit_sel[channel] && table_cancel;
+      assign sel_keep[channel] = commit_sel[channel] && table_keep;
+
+      wire take = go && commit_sel[channel];
+      wire set = take && table_write;
+      wire landed = corr_land_valid && (corr_land_ch == index) && (corr_land_seq == held_seq);
+      wire clear = (take && table_cancel) || landed;
 
       always @(posedge clk_core or negedge rst_core_n) begin
         if (!rst_core_n) begin

@@ -25,10 +25,12 @@ opt_clean
 [match kap_loop_sched]
 gold-nomatch count
 gold-nomatch state
-gold-nomatch fold_chunk
+gold-nomatch gold_chunk
+gold-nomatch glo_chunk
 gold-nomatch fold_glo
 gold-nomatch fold_gold
-gold-nomatch fold_total
+gold-nomatch gold_total
+gold-nomatch glo_total
 gold-nomatch mac_resolve
 gold-nomatch u_shift_add.loop_chunk
 gold-nomatch u_shift_add.loop_resolve
