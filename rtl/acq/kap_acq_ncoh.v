@@ -31,11 +31,22 @@ module kap_acq_ncoh (
   `include "kap_acq.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam SQ_W = 2 * ACQ_FFT_W;
-  localparam SUMSQ_W = SQ_W + 1;
-  localparam HALF_W = ACQ_FFT_W / 2;
-  localparam PART_W = ACQ_FFT_W + HALF_W + 1;
-  localparam NC_W = ACQ_MAG_W + 1;
+  localparam FOLD_W = ACQ_FFT_W - 1;
+  localparam DIGIT_W = 5;
+  localparam TOP_W = FOLD_W - 3 * DIGIT_W;
+  localparam SQUARES_W = 2 * FOLD_W;
+  localparam CROSS_A_W = 4 * DIGIT_W + DIGIT_W + TOP_W;
+  localparam CROSS_B_W = 2 * DIGIT_W + DIGIT_W + TOP_W;
+  localparam CROSS_C_W = DIGIT_W + TOP_W;
+  localparam FIX_W = FOLD_W + 1;
+  localparam CROSS_A_LSB = SQUARES_W;
+  localparam CROSS_B_LSB = CROSS_A_LSB + CROSS_A_W;
+  localparam CROSS_C_LSB = CROSS_B_LSB + CROSS_B_W;
+  localparam FIX_LSB = CROSS_C_LSB + CROSS_C_W;
+  localparam PARTS_W = FIX_LSB + FIX_W;
+  localparam TOTAL_W = ACQ_MAG_W + ACQ_MAG_SHIFT + 1;
+  localparam LOW_W = 24;
+  localparam HIGH_W = TOTAL_W - LOW_W;
   localparam [ACQ_IDX_W-1:0] INDEX_LAST = 11'd2047;
   localparam [ACQ_IDX_W-1:0] INDEX_WRAP1 = 11'd2046;
   localparam [ACQ_BUF_W-1:0] BUF0 = 2'd0;
@@ -92,31 +103,33 @@ module kap_acq_ncoh (
   // Stream stages
   reg valid_s0;
   reg [ACQ_IDX_W-1:0] index_s0;
-  reg signed [ACQ_FFT_W-1:0] re_s0;
-  reg signed [ACQ_FFT_W-1:0] im_s0;
+  reg re_neg_s0;
+  reg im_neg_s0;
+  reg [FOLD_W-1:0] re_fold_s0;
+  reg [FOLD_W-1:0] im_fold_s0;
   reg first_ms_s0;
   reg last_ms_s0;
   reg [ACQ_BUF_W-1:0] buf_s0;
   reg valid_s1;
   reg [ACQ_IDX_W-1:0] index_s1;
-  reg signed [PART_W-1:0] re_high_s1;
-  reg signed [PART_W-1:0] re_low_s1;
-  reg signed [PART_W-1:0] im_high_s1;
-  reg signed [PART_W-1:0] im_low_s1;
+  reg [PARTS_W-1:0] re_parts_s1;
+  reg [PARTS_W-1:0] im_parts_s1;
   reg first_ms_s1;
   reg last_ms_s1;
   reg [ACQ_BUF_W-1:0] buf_s1;
   reg valid_s2;
   reg [ACQ_IDX_W-1:0] index_s2;
-  reg signed [PART_W-1:0] high_s2;
-  reg signed [PART_W-1:0] low_s2;
+  reg [TOTAL_W-1:0] sq_sum_s2;
+  reg [TOTAL_W-1:0] sq_carry_s2;
   reg [ACQ_MAG_W-1:0] old_s2;
   reg last_ms_s2;
   reg [ACQ_BUF_W-1:0] buf_s2;
   reg valid_s3;
   reg [ACQ_IDX_W-1:0] index_s3;
-  reg [ACQ_MAG_W-1:0] mag_s3;
-  reg [ACQ_MAG_W-1:0] old_s3;
+  reg [LOW_W-ACQ_MAG_SHIFT-1:0] sum_low_s3;
+  reg sum_carry_s3;
+  reg [HIGH_W-1:0] sum_high_s3;
+  reg [HIGH_W-1:0] sum_high_inc_s3;
   reg last_ms_s3;
   reg [ACQ_BUF_W-1:0] buf_s3;
   reg valid_s4;
@@ -127,16 +140,27 @@ module kap_acq_ncoh (
   reg low_s4;
   reg [2:0] left_s4;
   reg [ACQ_MAG_W-1:0] sum_s4;
+  reg [ACQ_MAG_W-1:0] track_sum_s4;
   reg last_ms_s4;
   reg [ACQ_BUF_W-1:0] buf_s4;
 
-  wire [SUMSQ_W-1:0] sumsq;
-  wire signed [HALF_W:0] re_high;
-  wire signed [HALF_W:0] re_low;
-  wire signed [HALF_W:0] im_high;
-  wire signed [HALF_W:0] im_low;
-  wire unused_sumsq_bits;
-  wire [NC_W-1:0] nc_sum;
+  wire [5*TOTAL_W-1:0] re_terms;
+  wire [5*TOTAL_W-1:0] im_terms;
+  wire [2*TOTAL_W-1:0] tree_a;
+  wire [2*TOTAL_W-1:0] tree_b;
+  wire [2*TOTAL_W-1:0] tree_c;
+  wire [2*TOTAL_W-1:0] tree_d;
+  wire [2*TOTAL_W-1:0] tree_e;
+  wire [2*TOTAL_W-1:0] tree_f;
+  wire [2*TOTAL_W-1:0] tree_g;
+  wire [2*TOTAL_W-1:0] tree_h;
+  wire [2*TOTAL_W-1:0] with_old;
+  wire [LOW_W:0] total_low;
+  wire [HIGH_W-1:0] total_high;
+  wire [HIGH_W-1:0] total_high_inc;
+  wire [HIGH_W-1:0] sum_high;
+  wire [ACQ_MAG_W-1:0] sum_next;
+  wire unused_low_bits;
   wire [ACQ_MAG_W-1:0] rd_data0;
   wire [ACQ_MAG_W-1:0] rd_data1;
   wire [ACQ_MAG_W-1:0] rd_data2;
@@ -211,8 +235,10 @@ module kap_acq_ncoh (
 
   always @(posedge clk_core) begin
     index_s0 <= fft_inv_index;
-    re_s0 <= fft_inv_re;
-    im_s0 <= fft_inv_im;
+    re_neg_s0 <= fft_inv_re[ACQ_FFT_W-1];
+    im_neg_s0 <= fft_inv_im[ACQ_FFT_W-1];
+    re_fold_s0 <= fft_inv_re[FOLD_W-1:0] ^ {FOLD_W{fft_inv_re[ACQ_FFT_W-1]}};
+    im_fold_s0 <= fft_inv_im[FOLD_W-1:0] ^ {FOLD_W{fft_inv_im[ACQ_FFT_W-1]}};
     if (fft_inv_valid && fft_inv_first) begin
       first_ms_s0 <= head_first_ms;
       last_ms_s0 <= head_tag[FT_LAST_BIT];
@@ -223,21 +249,21 @@ module kap_acq_ncoh (
     last_ms_s1 <= last_ms_s0;
     buf_s1 <= buf_s0;
 
-    // Squares in half products, the halves summed, then the magnitude
-    re_high_s1 <= re_s0 * re_high;
-    re_low_s1 <= re_s0 * re_low;
-    im_high_s1 <= im_s0 * im_high;
-    im_low_s1 <= im_s0 * im_low;
-    high_s2 <= re_high_s1 + im_high_s1;
-    low_s2 <= re_low_s1 + im_low_s1;
-    mag_s3 <= sumsq[ACQ_MAG_SHIFT+:ACQ_MAG_W];
+    // Square terms, their carry-save sum, then the running sum in two halves
+    re_parts_s1 <= square_parts(re_neg_s0, re_fold_s0);
+    im_parts_s1 <= square_parts(im_neg_s0, im_fold_s0);
+    sq_sum_s2 <= tree_h[0+:TOTAL_W];
+    sq_carry_s2 <= tree_h[TOTAL_W+:TOTAL_W];
+    sum_low_s3 <= total_low[LOW_W-1:ACQ_MAG_SHIFT];
+    sum_carry_s3 <= total_low[LOW_W];
+    sum_high_s3 <= total_high;
+    sum_high_inc_s3 <= total_high_inc;
 
     index_s2 <= index_s1;
     old_s2 <= first_ms_s1 ? {ACQ_MAG_W{1'b0}} : rmw_data;
     last_ms_s2 <= last_ms_s1;
     buf_s2 <= buf_s1;
     index_s3 <= index_s2;
-    old_s3 <= old_s2;
     last_ms_s3 <= last_ms_s2;
     buf_s3 <= buf_s2;
     index_s4 <= index_s3;
@@ -250,20 +276,45 @@ module kap_acq_ncoh (
     left_s4[0] <= (index_s3 >= 11'd2);
     left_s4[1] <= (index_s3 >= 11'd3);
     left_s4[2] <= (index_s3 >= 11'd4);
-    sum_s4 <= nc_sum[ACQ_MAG_W] ? {ACQ_MAG_W{1'b1}} : nc_sum[ACQ_MAG_W-1:0];
+    sum_s4 <= sum_next;
+
+    // The tracker's copy loads only with valid sums. Synthesis would merge an
+    // exact copy back into sum_s4, whose bits also drive the three buffers.
+    if (valid_s3) begin
+      track_sum_s4 <= sum_next;
+    end
     last_ms_s4 <= last_ms_s3;
     buf_s4 <= buf_s3;
   end
 
-  assign re_high = {re_s0[ACQ_FFT_W-1], re_s0[ACQ_FFT_W-1:HALF_W]};
-  assign re_low = {1'b0, re_s0[HALF_W-1:0]};
-  assign im_high = {im_s0[ACQ_FFT_W-1], im_s0[ACQ_FFT_W-1:HALF_W]};
-  assign im_low = {1'b0, im_s0[HALF_W-1:0]};
-  assign sumsq = {high_s2, {HALF_W{1'b0}}} + {{HALF_W{low_s2[PART_W-1]}}, low_s2};
+  // Ten terms to two
+  assign re_terms = place_parts(re_parts_s1);
+  assign im_terms = place_parts(im_parts_s1);
+  assign tree_a = compress(re_terms[0+:TOTAL_W], re_terms[TOTAL_W+:TOTAL_W],
+                           re_terms[2*TOTAL_W+:TOTAL_W]);
+  assign tree_b = compress(re_terms[3*TOTAL_W+:TOTAL_W], re_terms[4*TOTAL_W+:TOTAL_W],
+                           im_terms[0+:TOTAL_W]);
+  assign tree_c = compress(im_terms[TOTAL_W+:TOTAL_W], im_terms[2*TOTAL_W+:TOTAL_W],
+                           im_terms[3*TOTAL_W+:TOTAL_W]);
+  assign tree_d = compress(tree_a[0+:TOTAL_W], tree_a[TOTAL_W+:TOTAL_W], tree_b[0+:TOTAL_W]);
+  assign tree_e = compress(tree_b[TOTAL_W+:TOTAL_W], tree_c[0+:TOTAL_W], tree_c[TOTAL_W+:TOTAL_W]);
+  assign tree_f = compress(tree_d[0+:TOTAL_W], tree_d[TOTAL_W+:TOTAL_W], tree_e[0+:TOTAL_W]);
+  assign tree_g = compress(tree_f[0+:TOTAL_W], tree_f[TOTAL_W+:TOTAL_W], tree_e[TOTAL_W+:TOTAL_W]);
+  assign tree_h = compress(tree_g[0+:TOTAL_W], tree_g[TOTAL_W+:TOTAL_W],
+                           im_terms[4*TOTAL_W+:TOTAL_W]);
 
-  // The sum of two squares of 20-bit values stays below 2^39
-  assign unused_sumsq_bits = ^{sumsq[SUMSQ_W-1], sumsq[ACQ_MAG_SHIFT-1:0]};
-  assign nc_sum = {1'b0, old_s3} + {1'b0, mag_s3};
+  // The old sum joins at 256 times its weight. Bits 39:8 of the 41-bit total
+  // are then old + mag, and bit 40 means the sum saturates.
+  assign with_old = compress(sq_sum_s2, sq_carry_s2,
+                             {1'b0, old_s2, {ACQ_MAG_SHIFT{1'b0}}});
+  assign total_low = {1'b0, with_old[0+:LOW_W]} + {1'b0, with_old[TOTAL_W+:LOW_W]};
+  assign total_high = with_old[LOW_W+:HIGH_W] + with_old[TOTAL_W+LOW_W+:HIGH_W];
+  assign total_high_inc = with_old[LOW_W+:HIGH_W] + with_old[TOTAL_W+LOW_W+:HIGH_W] + 1'b1;
+  assign unused_low_bits = ^total_low[ACQ_MAG_SHIFT-1:0];
+
+  // Upper half by the low carry, and saturation, both selected from flops
+  assign sum_high = sum_carry_s3 ? sum_high_inc_s3 : sum_high_s3;
+  assign sum_next = sum_high[HIGH_W-1] ? {ACQ_MAG_W{1'b1}} : {sum_high[HIGH_W-2:0], sum_low_s3};
 
   // Buffers: the running sum is read at s0 and written back at s4
   assign rmw_rd = valid_s0 && !first_ms_s0;
@@ -358,7 +409,7 @@ module kap_acq_ncoh (
       .acq_wrap1     (wrap1_s4),
       .acq_low       (low_s4),
       .acq_left      (left_s4),
-      .acq_value     (sum_s4),
+      .acq_value     (track_sum_s4),
       .acq_done      (peak_done),
       .acq_peak      (peak_value),
       .acq_peak_index(peak_index),
@@ -420,6 +471,77 @@ module kap_acq_ncoh (
   assign acq_pub_valid = pub_valid;
   assign acq_pub_code = pub_code;
   assign acq_pub_bin = pub_bin;
+
+  // The square of a 20-bit value v in digit products. A negative v arrives
+  // folded to u = -v - 1 (its bits inverted), and v^2 = u^2 + 2u + 1. The
+  // 5-bit digits of u give u^2 as ten small products, packed into five terms
+  // whose fields do not overlap.
+  function [PARTS_W-1:0] square_parts;
+    input negative;
+    input [FOLD_W-1:0] folded;
+    reg [DIGIT_W-1:0] digit0;
+    reg [DIGIT_W-1:0] digit1;
+    reg [DIGIT_W-1:0] digit2;
+    reg [TOP_W-1:0] digit3;
+    reg [2*DIGIT_W-1:0] product00;
+    reg [2*DIGIT_W-1:0] product11;
+    reg [2*DIGIT_W-1:0] product22;
+    reg [2*TOP_W-1:0] product33;
+    reg [2*DIGIT_W-1:0] product01;
+    reg [2*DIGIT_W-1:0] product02;
+    reg [2*DIGIT_W-1:0] product12;
+    reg [DIGIT_W+TOP_W-1:0] product03;
+    reg [DIGIT_W+TOP_W-1:0] product13;
+    reg [DIGIT_W+TOP_W-1:0] product23;
+    begin
+      digit0 = folded[0+:DIGIT_W];
+      digit1 = folded[DIGIT_W+:DIGIT_W];
+      digit2 = folded[2*DIGIT_W+:DIGIT_W];
+      digit3 = folded[3*DIGIT_W+:TOP_W];
+      product00 = digit0 * digit0;
+      product11 = digit1 * digit1;
+      product22 = digit2 * digit2;
+      product33 = digit3 * digit3;
+      product01 = digit0 * digit1;
+      product02 = digit0 * digit2;
+      product12 = digit1 * digit2;
+      product03 = digit0 * digit3;
+      product13 = digit1 * digit3;
+      product23 = digit2 * digit3;
+      square_parts = {folded & {FOLD_W{negative}}, negative, product03, product13, product02,
+                      product23, product12, product01, product33, product22, product11,
+                      product00};
+    end
+  endfunction
+
+  // Fields of square_parts at their weights: the squares at 0, each cross
+  // product doubled at 5(i + j), and 2u + 1
+  function [5*TOTAL_W-1:0] place_parts;
+    input [PARTS_W-1:0] parts;
+    begin
+      place_parts[0+:TOTAL_W] = {{(TOTAL_W - SQUARES_W) {1'b0}}, parts[0+:SQUARES_W]};
+      place_parts[TOTAL_W+:TOTAL_W] =
+          {{(TOTAL_W - CROSS_A_W) {1'b0}}, parts[CROSS_A_LSB+:CROSS_A_W]} << (DIGIT_W + 1);
+      place_parts[2*TOTAL_W+:TOTAL_W] =
+          {{(TOTAL_W - CROSS_B_W) {1'b0}}, parts[CROSS_B_LSB+:CROSS_B_W]} << (2 * DIGIT_W + 1);
+      place_parts[3*TOTAL_W+:TOTAL_W] =
+          {{(TOTAL_W - CROSS_C_W) {1'b0}}, parts[CROSS_C_LSB+:CROSS_C_W]} << (3 * DIGIT_W + 1);
+      place_parts[4*TOTAL_W+:TOTAL_W] = {{(TOTAL_W - FIX_W) {1'b0}}, parts[FIX_LSB+:FIX_W]};
+    end
+  endfunction
+
+  // Three vectors to a sum and a carry vector, in that order from bit 0
+  function [2*TOTAL_W-1:0] compress;
+    input [TOTAL_W-1:0] a;
+    input [TOTAL_W-1:0] b;
+    input [TOTAL_W-1:0] c;
+    begin
+      compress[0+:TOTAL_W] = a ^ b ^ c;
+      compress[TOTAL_W+:TOTAL_W] = {(a[TOTAL_W-2:0] & b[TOTAL_W-2:0]) |
+                                    (a[TOTAL_W-2:0] & c[TOTAL_W-2:0]) |
+                                    (b[TOTAL_W-2:0] & c[TOTAL_W-2:0]), 1'b0};
+    end
+  endfunction
 
   function [ACQ_BUF_W-1:0] pick_free;
     input best_used;

@@ -2,7 +2,10 @@
 // peak excludes a circular window of +-2 around the peak. When a new peak
 // appears, the best value left of its window comes from a running maximum that
 // lags the stream by three; two more running maxima, starting at index 1 and
-// 2, cover peaks at 2,046 and 2,047, whose windows wrap onto 0 and 1.
+// 2, cover peaks at 2,046 and 2,047, whose windows wrap onto 0 and 1. Each
+// value is compared a cycle early, while it is still at the input, with what
+// the peak and the second peak will be when it arrives. acq_value matters only
+// in cycles with acq_valid set.
 module kap_acq_peak (
     clk_core,
     rst_core_n,
@@ -66,7 +69,22 @@ module kap_acq_peak (
   reg peak_at01;
   reg final_valid;
 
-  wire new_peak;
+  // Comparisons of in_value, made a cycle ahead
+  reg new_peak;
+  reg above_second;
+
+  wire peak_moves;
+  wire take_value;
+  wire next_above_peak;
+  wire next_above_second;
+  wire value_above_in;
+  wire value_above_peak;
+  wire value_above_second;
+  wire value_above_left0;
+  wire value_above_left1;
+  wire value_above_left2;
+  wire value_above_left;
+  wire value_above_zero;
   wire near;
   wire wrapped;
   wire outside;
@@ -91,16 +109,36 @@ module kap_acq_peak (
     in_wrap1 <= acq_wrap1;
     in_low   <= acq_low;
     in_left  <= acq_left;
+    new_peak <= acq_first || next_above_peak;
+    above_second <= next_above_second;
   end
 
   // The window test uses flags of where the peak was set, not its index
-  assign new_peak = in_first || (in_value > peak);
   assign near = peak_back1 || peak_back2;
   assign wrapped = (in_wrap1 && peak_at0) || (in_last && peak_at01);
   assign outside = !near && !wrapped;
+  assign take_value = outside && above_second;
   assign left_best = in_last ? left_from2 : (in_wrap1 ? left_from1 : left_from0);
   assign second_next = new_peak ? (in_first ? {ACQ_MAG_W{1'b0}} : left_best) :
-      ((outside && (in_value > second)) ? in_value : second);
+      (take_value ? in_value : second);
+
+  // The incoming value against each thing the peak or the second peak can
+  // become this cycle
+  assign value_above_in = acq_value > in_value;
+  assign value_above_peak = acq_value > peak;
+  assign value_above_second = acq_value > second;
+  assign value_above_left0 = acq_value > left_from0;
+  assign value_above_left1 = acq_value > left_from1;
+  assign value_above_left2 = acq_value > left_from2;
+  assign value_above_zero = |acq_value;
+  assign value_above_left = in_last ? value_above_left2 :
+      (in_wrap1 ? value_above_left1 : value_above_left0);
+
+  assign peak_moves = in_valid && new_peak;
+  assign next_above_peak = peak_moves ? value_above_in : value_above_peak;
+  assign next_above_second = !in_valid ? value_above_second :
+      new_peak ? (in_first ? value_above_zero : value_above_left) :
+      (take_value ? value_above_in : value_above_second);
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
