@@ -38,8 +38,8 @@ module kap_acqfe_capture (
   localparam TAG_ERA_LSB = 2 + ACQ_COUNT_W;
   localparam LANE_W = 3;
   localparam NCO_LOW_W = ACQ_PHASE_W / 2;
-  localparam BLOCK_W = ACQ_COUNT_W - LANE_W;
-  localparam BLOCK_LOW_W = BLOCK_W / 2;
+  localparam BLOCK_LOW_W = (ACQ_COUNT_W - LANE_W) / 2;
+  localparam BLOCK_HIGH_LSB = LANE_W + BLOCK_LOW_W;
   localparam [LANE_W-1:0] LANE_LAST = 3'd7;
   localparam signed [ACQ_ACC_W:0] SMP_MAX = 19'sd127;
   localparam signed [ACQ_ACC_W:0] SMP_MIN = -19'sd128;
@@ -78,10 +78,9 @@ module kap_acqfe_capture (
   reg ser_lane_last;
   reg [ACQ_WORD_W-1:0] ser_data;
   reg [ACQ_COUNT_W-1:0] ser_count;
-  reg [ACQ_COUNT_W-1:LANE_W] ser_block_next;
-  wire [BLOCK_LOW_W:0] block_low;
-  wire [BLOCK_W-BLOCK_LOW_W-1:0] block_high;
-  wire [BLOCK_W-BLOCK_LOW_W-1:0] block_high_next;
+  reg [BLOCK_HIGH_LSB-1:LANE_W] ser_block_low;
+  reg ser_block_carry;
+  reg [ACQ_COUNT_W-1:BLOCK_HIGH_LSB] ser_block_high;
   reg ser_restart;
   reg ser_restart_lane0;
   reg [ACQ_ERA_W-1:0] ser_era;
@@ -92,8 +91,13 @@ module kap_acqfe_capture (
   reg [ACQ_SH_W-1:0] run_shift;
 
   // NCOs
-  reg [ACQ_PHASE_W-1:0] theta;
-  reg [ACQ_PHASE_W-1:0] rho;
+  reg [ACQ_PHASE_W-1:NCO_LOW_W] theta;
+  reg [NCO_LOW_W-1:0] theta_low;
+  reg theta_carry;
+  reg rho_close;
+  reg [ACQ_PHASE_W-1:NCO_LOW_W] rho_high;
+  reg [NCO_LOW_W-1:0] rho_low;
+  reg rho_carry;
   reg [ACQ_COUNT_W-1:0] next_first;
 
   // Emitted sample
@@ -128,12 +132,7 @@ module kap_acqfe_capture (
   wire [ACQ_COUNT_W-1:0] sample_count;
   wire [ACQ_COUNT_W-1:0] sample_next;
   wire [LANE_W-1:0] lane_next;
-  wire [ACQ_PHASE_W:0] rho_step;
-  // Only the rate's sum carries into the sample count
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ACQ_PHASE_W:0] theta_step;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [ACQ_PHASE_W:0] rho_sum;
+  wire close_sample;
   wire [ACQ_COUNT_W-1:0] first_now;
   wire [ACQ_IN_W-1:0] lane_i;
   wire [ACQ_IN_W-1:0] lane_q;
@@ -153,11 +152,6 @@ module kap_acqfe_capture (
   wire signed [ACQ_ACC_W:0] half;
   wire signed [ACQ_ACC_W:0] shifted_i;
   wire signed [ACQ_ACC_W:0] shifted_q;
-
-  // The next block count, as a low half and a carry-selected high half
-  assign block_low = {1'b0, hold_count[LANE_W+:BLOCK_LOW_W]} + 1'b1;
-  assign block_high = hold_count[ACQ_COUNT_W-1:LANE_W+BLOCK_LOW_W];
-  assign block_high_next = block_high + 1'b1;
 
   assign take = sp_blk_acq_valid && acqfe_blk_ready;
   assign acqfe_blk_ready = ready_enable && !hold_full;
@@ -213,11 +207,12 @@ module kap_acqfe_capture (
         ser_restart_lane0 <= restart_block;
         first_block <= 1'b0;
         restart_pending <= 1'b0;
-        if (restart_block) begin
-          run_if <= acq_cfg_if;
-          run_rate <= acq_cfg_rate;
-          run_shift <= acq_cfg_shift;
-        end
+
+        // Without a restart the configuration equals the one in use, so it
+        // loads at every block. This keeps the compare off the wide enable.
+        run_if <= acq_cfg_if;
+        run_rate <= acq_cfg_rate;
+        run_shift <= acq_cfg_shift;
       end else begin
         if (acq_restart_req) begin
           restart_pending <= 1'b1;
@@ -238,10 +233,16 @@ module kap_acqfe_capture (
     if (load) begin
       ser_data <= hold_data;
       ser_count <= hold_count;
-      ser_block_next <= {
-        block_low[BLOCK_LOW_W] ? block_high_next : block_high, block_low[BLOCK_LOW_W-1:0]
-      };
+      {ser_block_carry, ser_block_low} <= {1'b0, hold_count[BLOCK_HIGH_LSB-1:LANE_W]} + 1'b1;
       ser_era <= hold_era;
+    end
+  end
+
+  // The next block count is read only in lane 7, so its high half is added a
+  // cycle after the load, from the low half's carry
+  always @(posedge clk_core) begin
+    if (ser_busy) begin
+      ser_block_high <= ser_count[ACQ_COUNT_W-1:BLOCK_HIGH_LSB] + ser_block_carry;
     end
   end
 
@@ -251,33 +252,53 @@ module kap_acqfe_capture (
   assign sample_count = {ser_count[ACQ_COUNT_W-1:LANE_W], ser_lane};
   assign lane_next = ser_lane + 1'b1;
 
-  // Count after this sample: the block's next count is added at load, so only a select is left
-  assign sample_next = ser_lane_last ? {ser_block_next, {LANE_W{1'b0}}} :
+  // Count after this sample
+  assign sample_next = ser_lane_last ? {ser_block_high, ser_block_low, {LANE_W{1'b0}}} :
       {ser_count[ACQ_COUNT_W-1:LANE_W], lane_next};
   assign unused_count_lane = ser_count[LANE_W-1:0];
   assign lane_i = ser_data[ser_lane*ACQ_LANE_STRIDE+:ACQ_IN_W];
   assign lane_q = ser_data[ser_lane*ACQ_LANE_STRIDE+ACQ_IN_W+:ACQ_IN_W];
 
-  // A restart loads the rate, which never carries, so the restart selects
-  // after the add rather than before it. The phase does the same.
-  assign rho_step = add_split(rho, run_rate);
-  assign rho_sum = restart_sample ? {1'b0, run_rate} : rho_step;
-  assign theta_step = add_split(theta, run_if);
+  // The rate's carry out is kept in a register a sample ahead, because it
+  // selects all 48 bits of next_first. A restart sample never closes.
+  assign close_sample = rho_close && !restart_sample;
   assign first_now = restart_sample ? sample_count : next_first;
 
   // NCOs
+  //
+  // Each phase keeps its top half for this sample and its low half one sample
+  // ahead, with the carry out of that low half, so no add is wider than 16
+  // bits. The rate's top half holds this sample's sum, which makes rho_close
+  // its carry out. A restart sample loads them from the new words alone: one
+  // and two steps of the IF word, two and three steps of the rate.
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
-      theta <= {ACQ_PHASE_W{1'b0}};
-      rho <= {ACQ_PHASE_W{1'b0}};
+      theta <= {(ACQ_PHASE_W - NCO_LOW_W) {1'b0}};
+      theta_low <= {NCO_LOW_W{1'b0}};
+      theta_carry <= 1'b0;
+      rho_close <= 1'b0;
+      rho_high <= {(ACQ_PHASE_W - NCO_LOW_W) {1'b0}};
+      rho_low <= {NCO_LOW_W{1'b0}};
+      rho_carry <= 1'b0;
       next_first <= {ACQ_COUNT_W{1'b0}};
       emit_valid_s0 <= 1'b0;
     end else begin
       emit_valid_s0 <= ser_busy;
       if (ser_busy) begin
-        theta <= restart_sample ? run_if : theta_step[ACQ_PHASE_W-1:0];
-        rho   <= rho_sum[ACQ_PHASE_W-1:0];
-        if (rho_sum[ACQ_PHASE_W]) begin
+        if (restart_sample) begin
+          theta <= run_if[ACQ_PHASE_W-1:NCO_LOW_W];
+          {theta_carry, theta_low} <= {run_if[NCO_LOW_W-1:0], 1'b0};
+          {rho_close, rho_high} <= run_rate[ACQ_PHASE_W-1:NCO_LOW_W-1];
+          {rho_carry, rho_low} <= {1'b0, run_rate[NCO_LOW_W-2:0], 1'b0} +
+              {1'b0, run_rate[NCO_LOW_W-1:0]};
+        end else begin
+          theta <= theta + run_if[ACQ_PHASE_W-1:NCO_LOW_W] + theta_carry;
+          {theta_carry, theta_low} <= {1'b0, theta_low} + {1'b0, run_if[NCO_LOW_W-1:0]};
+          {rho_close, rho_high} <= {1'b0, rho_high} + {1'b0, run_rate[ACQ_PHASE_W-1:NCO_LOW_W]} +
+              rho_carry;
+          {rho_carry, rho_low} <= {1'b0, rho_low} + {1'b0, run_rate[NCO_LOW_W-1:0]};
+        end
+        if (close_sample) begin
           next_first <= sample_next;
         end else begin
           next_first <= first_now;
@@ -290,7 +311,7 @@ module kap_acqfe_capture (
     emit_i_s0 <= lane_i;
     emit_q_s0 <= lane_q;
     emit_index_s0 <= restart_sample ? {ACQ_TAB_IDX_W{1'b0}} : theta[ACQ_PHASE_W-1-:ACQ_TAB_IDX_W];
-    emit_tag_s0[TAG_CLOSE_BIT] <= rho_sum[ACQ_PHASE_W];
+    emit_tag_s0[TAG_CLOSE_BIT] <= close_sample;
     emit_tag_s0[TAG_RESTART_BIT] <= restart_sample;
     emit_tag_s0[TAG_FIRST_LSB+:ACQ_COUNT_W] <= first_now;
     emit_tag_s0[TAG_ERA_LSB+:ACQ_ERA_W] <= ser_era;
@@ -403,23 +424,6 @@ module kap_acqfe_capture (
       end else begin
         saturate = value[ACQ_SMP_W-1:0];
       end
-    end
-  endfunction
-
-  // NCO sum with its carry out, as a low half and a carry-selected high half,
-  // because synthesis built the plain sum as one ripple chain behind the
-  // restart select
-  function [ACQ_PHASE_W:0] add_split;
-    input [ACQ_PHASE_W-1:0] a;
-    input [ACQ_PHASE_W-1:0] b;
-    reg [NCO_LOW_W:0] low;
-    reg [ACQ_PHASE_W-NCO_LOW_W:0] high;
-    reg [ACQ_PHASE_W-NCO_LOW_W:0] high_carry;
-    begin
-      low = {1'b0, a[NCO_LOW_W-1:0]} + {1'b0, b[NCO_LOW_W-1:0]};
-      high = {1'b0, a[ACQ_PHASE_W-1:NCO_LOW_W]} + {1'b0, b[ACQ_PHASE_W-1:NCO_LOW_W]};
-      high_carry = {1'b0, a[ACQ_PHASE_W-1:NCO_LOW_W]} + {1'b0, b[ACQ_PHASE_W-1:NCO_LOW_W]} + 1'b1;
-      add_split = {low[NCO_LOW_W] ? high_carry : high, low[NCO_LOW_W-1:0]};
     end
   endfunction
 

@@ -34,6 +34,7 @@ module kap_acqfe_reader (
   localparam [ACQ_CF_AW:0] START_WORDS = 2;
   localparam [ACQ_IDX_W-1:0] SAMPLE_LAST = 11'd2047;
   localparam MS_SHIFT = 9;
+  localparam PHASE_LOW_W = ACQ_PHASE_W / 2;
 
   input wire clk_core;
   input wire rst_core_n;
@@ -79,7 +80,9 @@ module kap_acqfe_reader (
 
   reg st_busy;
   reg [ACQ_IDX_W-1:0] st_count;
-  reg [ACQ_PHASE_W-1:0] st_phase;
+  reg [ACQ_PHASE_W-1:PHASE_LOW_W] st_phase;
+  reg [PHASE_LOW_W-1:0] st_phase_low;
+  reg st_phase_carry;
   reg [ACQ_PHASE_W-1:0] st_word;
 
   wire rd_start;
@@ -198,22 +201,29 @@ module kap_acqfe_reader (
   assign next_words = st_busy ? buf_level - 1'b1 : buf_level;
   assign acq_ready = (!st_busy || st_last) && !word_empty && (next_words >= START_WORDS);
 
+  // st_phase is the top half of this sample's phase. The low half runs a
+  // sample ahead and keeps its carry, so neither add is wider than 16 bits.
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
-      st_busy  <= 1'b0;
+      st_busy <= 1'b0;
       st_count <= {ACQ_IDX_W{1'b0}};
-      st_phase <= {ACQ_PHASE_W{1'b0}};
-      st_word  <= {ACQ_PHASE_W{1'b0}};
+      st_phase <= {(ACQ_PHASE_W - PHASE_LOW_W) {1'b0}};
+      st_phase_low <= {PHASE_LOW_W{1'b0}};
+      st_phase_carry <= 1'b0;
+      st_word <= {ACQ_PHASE_W{1'b0}};
     end else if (acq_flush) begin
       st_busy <= 1'b0;
     end else if (acq_go) begin
-      st_busy  <= 1'b1;
+      st_busy <= 1'b1;
       st_count <= {ACQ_IDX_W{1'b0}};
-      st_phase <= {ACQ_PHASE_W{1'b0}};
-      st_word  <= word_head;
+      st_phase <= {(ACQ_PHASE_W - PHASE_LOW_W) {1'b0}};
+      st_phase_low <= word_head[PHASE_LOW_W-1:0];
+      st_phase_carry <= 1'b0;
+      st_word <= word_head;
     end else if (st_busy) begin
       st_count <= st_count + 1'b1;
-      st_phase <= st_phase + st_word;
+      st_phase <= st_phase + st_word[ACQ_PHASE_W-1:PHASE_LOW_W] + st_phase_carry;
+      {st_phase_carry, st_phase_low} <= {1'b0, st_phase_low} + {1'b0, st_word[PHASE_LOW_W-1:0]};
       if (st_last) begin
         st_busy <= 1'b0;
       end

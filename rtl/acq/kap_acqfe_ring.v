@@ -46,7 +46,9 @@ module kap_acqfe_ring (
   localparam [ACQ_SEG_AW-1:0] SEGS_FULL = ACQ_SEGS;
   localparam POW_W = 2 * ACQ_SMP_W;
   localparam P_W = POW_W + 1;
-  localparam DELTA_W = ACQ_SEG_POWER_W + 1;
+  localparam POWER_LOW_W = ACQ_POWER_W / 2;
+  localparam POWER_HIGH_W = ACQ_POWER_W - POWER_LOW_W;
+  localparam SEG_HIGH_W = ACQ_SEG_POWER_W - POWER_LOW_W;
   localparam SUM_W = ACQ_RING_AW + 1;
   localparam [SUM_W-1:0] RING_WORDS = ACQ_RING_WORDS;
   localparam INFO_W = 2;
@@ -117,9 +119,15 @@ module kap_acqfe_ring (
   reg [ACQ_COUNT_W-1:0] close_first_s1;
   reg close_s2;
   reg close_freeze_s2;
-  reg signed [DELTA_W-1:0] delta_s2;
   reg [ACQ_SEG_POWER_W-1:0] old_power;
   reg [ACQ_POWER_W-1:0] total;
+  reg [POWER_LOW_W-1:0] base_low;
+  reg base_borrow;
+  reg [POWER_HIGH_W-1:0] base_high;
+  reg [POWER_LOW_W-1:0] sum_low_s2;
+  reg sum_carry_s2;
+  reg [SEG_HIGH_W-1:0] power_high_s2;
+  wire [ACQ_POWER_W-1:0] total_next;
 
   wire write_sample;
   wire start_run;
@@ -283,7 +291,7 @@ module kap_acqfe_ring (
               {ACQ_SEG_POWER_W{1'b0}};
         end
         if (close_s2) begin
-          total <= total + {{(ACQ_POWER_W - DELTA_W) {delta_s2[DELTA_W-1]}}, delta_s2};
+          total <= total_next;
         end
       end
     end
@@ -294,8 +302,36 @@ module kap_acqfe_ring (
     close_index_s1 <= seg_index;
     close_power_s1 <= seg_power_sum;
     close_first_s1 <= seg_first_now;
-    delta_s2 <= {1'b0, close_power_s1} - {1'b0, old_power};
   end
+
+  // New total
+  //
+  // The total less the power that the closing segment replaces is kept ready
+  // in two halves, the high half a cycle behind the low half's borrow. Closes
+  // are at least 512 cycles apart, so it has settled by the next close. The
+  // close then adds the segment's power in halves across s1 and s2.
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      base_low <= {POWER_LOW_W{1'b0}};
+      base_borrow <= 1'b0;
+      base_high <= {POWER_HIGH_W{1'b0}};
+    end else begin
+      {base_borrow, base_low} <= {1'b0, total[POWER_LOW_W-1:0]} -
+          {1'b0, old_power[POWER_LOW_W-1:0]};
+      base_high <= total[ACQ_POWER_W-1:POWER_LOW_W] -
+          {{(POWER_HIGH_W - SEG_HIGH_W) {1'b0}}, old_power[ACQ_SEG_POWER_W-1:POWER_LOW_W]} -
+          base_borrow;
+    end
+  end
+
+  always @(posedge clk_core) begin
+    {sum_carry_s2, sum_low_s2} <= {1'b0, base_low} + {1'b0, close_power_s1[POWER_LOW_W-1:0]};
+    power_high_s2 <= close_power_s1[ACQ_SEG_POWER_W-1:POWER_LOW_W];
+  end
+
+  assign total_next = {
+    base_high + {{(POWER_HIGH_W - SEG_HIGH_W) {1'b0}}, power_high_s2} + sum_carry_s2, sum_low_s2
+  };
 
   // Snapshot tags: T_s from the marker read at the close, the power two
   // cycles later
@@ -312,7 +348,7 @@ module kap_acqfe_ring (
         acq_snap_era <= run_era;
       end
       if (close_freeze_s2) begin
-        acq_snap_power <= total + {{(ACQ_POWER_W - DELTA_W) {delta_s2[DELTA_W-1]}}, delta_s2};
+        acq_snap_power <= total_next;
       end
     end
   end
