@@ -1,9 +1,9 @@
-// Vectoring CORDIC, one micro-rotation every two cycles: the first cycle
-// registers the shifted operands, inverted where they are to be subtracted,
-// and the second adds them with a registered carry-in. The start registers
-// the operands the same way, so the first add folds the vector into the right
-// half-plane. Angle and magnitude are valid with done and hold until the next
-// start.
+// Vectoring CORDIC, one micro-rotation every two cycles. The first cycle
+// shifts the operands, inverts those to be subtracted, adds the low bits of x
+// and y and registers the upper terms with the low carries; the second adds
+// the upper bits and the angle. The start forms the operands and low sums the
+// same way, so the first add folds the vector into the right half-plane.
+// Angle and magnitude are valid with done and hold until the next start.
 module kap_loop_cordic (
     clk_core,
     rst_core_n,
@@ -32,6 +32,8 @@ module kap_loop_cordic (
   localparam integer STEP_LAST_INDEX = KAP_LOOP_CORDIC_STEPS - 1;
   localparam [KAP_LOOP_STEP_CNT_W-1:0] STEP_LAST = STEP_LAST_INDEX[KAP_LOOP_STEP_CNT_W-1:0];
   localparam [KAP_LOOP_ANGLE_W-1:0] HALF_TURN = 16'h8000;
+  localparam LOW_W = 10;
+  localparam HIGH_W = KAP_LOOP_CORDIC_W - LOW_W;
 
   reg fold;
   reg busy;
@@ -42,8 +44,10 @@ module kap_loop_cordic (
   reg signed [KAP_LOOP_CORDIC_W-1:0] x;
   reg signed [KAP_LOOP_CORDIC_W-1:0] y;
   reg [KAP_LOOP_ANGLE_W-1:0] z;
-  reg [KAP_LOOP_CORDIC_W-1:0] x_term;
-  reg [KAP_LOOP_CORDIC_W-1:0] y_term;
+  reg [LOW_W-1:0] x_low;
+  reg [LOW_W-1:0] y_low;
+  reg [HIGH_W-1:0] x_term;
+  reg [HIGH_W-1:0] y_term;
   reg [KAP_LOOP_ANGLE_W-1:0] z_term;
   reg x_carry;
   reg y_carry;
@@ -55,6 +59,18 @@ module kap_loop_cordic (
   wire signed [KAP_LOOP_CORDIC_W-1:0] y_shift = y >>> step;
   wire y_negative = y[KAP_LOOP_CORDIC_W-1];
   wire add = fold || (busy && add_phase);
+
+  // Operands of the fold and of a micro-rotation, inverted where subtracted
+  wire [KAP_LOOP_CORDIC_W-1:0] fold_x = x_negative ? ~loop_cordic_x : loop_cordic_x;
+  wire [KAP_LOOP_CORDIC_W-1:0] fold_y = x_negative ? ~loop_cordic_y : loop_cordic_y;
+  wire [KAP_LOOP_CORDIC_W-1:0] turn_x = y_negative ? ~y_shift : y_shift;
+  wire [KAP_LOOP_CORDIC_W-1:0] turn_y = y_negative ? x_shift : ~x_shift;
+  wire [LOW_W:0] fold_x_low = {1'b0, fold_x[LOW_W-1:0]} + {{LOW_W{1'b0}}, x_negative};
+  wire [LOW_W:0] fold_y_low = {1'b0, fold_y[LOW_W-1:0]} + {{LOW_W{1'b0}}, x_negative};
+  wire [LOW_W:0] turn_x_low = {1'b0, x[LOW_W-1:0]} + {1'b0, turn_x[LOW_W-1:0]} +
+      {{LOW_W{1'b0}}, y_negative};
+  wire [LOW_W:0] turn_y_low = {1'b0, y[LOW_W-1:0]} + {1'b0, turn_y[LOW_W-1:0]} +
+      {{LOW_W{1'b0}}, !y_negative};
 
   // atan(2^-i) in 2^-16 turn
   always @(*) begin
@@ -107,38 +123,38 @@ module kap_loop_cordic (
     end
   end
 
-  // Terms. A negative x is negated as the inverted word plus a carry-in, and
-  // each micro-rotation subtracts the same way: y >= 0 turns the vector down,
-  // y < 0 turns it up.
+  // Terms and low sums. A negative x is negated as the inverted word plus a
+  // carry-in, and each micro-rotation subtracts the same way: y >= 0 turns
+  // the vector down, y < 0 turns it up.
   always @(posedge clk_core) begin
     if (loop_cordic_start) begin
       zero <= (loop_cordic_x == {KAP_LOOP_CORDIC_W{1'b0}}) &&
           (loop_cordic_y == {KAP_LOOP_CORDIC_W{1'b0}});
-      x_term <= x_negative ? ~loop_cordic_x : loop_cordic_x;
-      y_term <= x_negative ? ~loop_cordic_y : loop_cordic_y;
+      {x_carry, x_low} <= fold_x_low;
+      {y_carry, y_low} <= fold_y_low;
+      x_term <= fold_x[KAP_LOOP_CORDIC_W-1:LOW_W];
+      y_term <= fold_y[KAP_LOOP_CORDIC_W-1:LOW_W];
       z_term <= (loop_cordic_wide && x_negative) ? HALF_TURN : {KAP_LOOP_ANGLE_W{1'b0}};
-      x_carry <= x_negative;
-      y_carry <= x_negative;
       z_carry <= 1'b0;
     end else if (busy && !add_phase) begin
-      x_term  <= y_negative ? ~y_shift : y_shift;
-      y_term  <= y_negative ? x_shift : ~x_shift;
+      {x_carry, x_low} <= turn_x_low;
+      {y_carry, y_low} <= turn_y_low;
+      x_term  <= turn_x[KAP_LOOP_CORDIC_W-1:LOW_W];
+      y_term  <= turn_y[KAP_LOOP_CORDIC_W-1:LOW_W];
       z_term  <= y_negative ? ~atan : atan;
-      x_carry <= y_negative;
-      y_carry <= !y_negative;
       z_carry <= y_negative;
     end
   end
 
-  // Sums, from zero for the fold
+  // Upper sums, from zero for the fold
   always @(posedge clk_core) begin
     if (loop_cordic_start) begin
       x <= {KAP_LOOP_CORDIC_W{1'b0}};
       y <= {KAP_LOOP_CORDIC_W{1'b0}};
       z <= {KAP_LOOP_ANGLE_W{1'b0}};
     end else if (add) begin
-      x <= x + x_term + {{(KAP_LOOP_CORDIC_W - 1) {1'b0}}, x_carry};
-      y <= y + y_term + {{(KAP_LOOP_CORDIC_W - 1) {1'b0}}, y_carry};
+      x <= {x[KAP_LOOP_CORDIC_W-1:LOW_W] + x_term + {{(HIGH_W - 1) {1'b0}}, x_carry}, x_low};
+      y <= {y[KAP_LOOP_CORDIC_W-1:LOW_W] + y_term + {{(HIGH_W - 1) {1'b0}}, y_carry}, y_low};
       z <= z + z_term + {{(KAP_LOOP_ANGLE_W - 1) {1'b0}}, z_carry};
     end
   end

@@ -59,13 +59,21 @@ module kap_loop_proc #(
   localparam integer CHANNEL_LIMIT = CHANNELS;
   localparam [KAP_CH_W:0] CHANNEL_COUNT = CHANNEL_LIMIT[KAP_CH_W:0];
   localparam [KAP_LOOP_STEP_CNT_W-1:0] STEP_FIRST = 4'd0;
+  localparam integer STATE_COUNT = 1 << KAP_LOOP_PROC_STATE_W;
+  localparam integer STEP_COUNT = 1 << KAP_LOOP_STEP_CNT_W;
 
   // Control
   wire [LOOP_STATE_W-1:0] state_rd;
   wire [LOOP_STATE_W-1:0] state_wr;
   reg [KAP_LOOP_PROC_STATE_W-1:0] state;
   reg [KAP_LOOP_STEP_CNT_W-1:0] step;
+  reg [STATE_COUNT-1:0] state_hot;
+  reg [STEP_COUNT-1:0] step_hot;
   reg tracking;
+
+  // The CORDIC start is set on the way into each state that starts it, so
+  // the track takes it from a register
+  reg cordic_start;
 
   // Dump fields, registered as the dump arrives so that no arithmetic hangs
   // off the queue's read port
@@ -176,10 +184,11 @@ module kap_loop_proc #(
   kap_loop_track u_track (
       .clk_core               (clk_core),
       .rst_core_n             (rst_core_n),
-      .loop_track_state       (state),
-      .loop_track_step        (step),
+      .loop_track_state_hot   (state_hot),
+      .loop_track_step_hot    (step_hot),
       .loop_track_continues   (continues),
       .loop_track_tracking    (tracking),
+      .loop_track_cordic_start(cordic_start),
       .loop_track_run         (d_run),
       .loop_track_epoch       (d_epoch),
       .loop_track_lp          (lp),
@@ -228,131 +237,162 @@ module kap_loop_proc #(
   wire update_now = (state == KAP_LOOP_PROC_UPDATE) && tracking && loop_enabled && !inflight_hit;
   wire update_done = (state == KAP_LOOP_PROC_UPDATE) && !(tracking && loop_enabled && inflight_hit);
 
-  // Sequencing
+  // Sequencing. The next state and step are formed here so that their
+  // one-hot copies load in the same cycle as the encoded registers.
+  reg [KAP_LOOP_PROC_STATE_W-1:0] state_next;
+  reg [KAP_LOOP_STEP_CNT_W-1:0] step_next;
+  reg tracking_next;
+  reg cordic_start_next;
+
+  always @(*) begin
+    state_next = state;
+    step_next = step + 1'b1;
+    tracking_next = tracking;
+    cordic_start_next = 1'b0;
+    case (state)
+      KAP_LOOP_PROC_IDLE: begin
+        step_next = STEP_FIRST;
+        if (!loop_dq_empty) begin
+          state_next = KAP_LOOP_PROC_FETCH;
+        end
+      end
+      KAP_LOOP_PROC_FETCH: begin
+        state_next = KAP_LOOP_PROC_LOAD;
+      end
+      KAP_LOOP_PROC_LOAD: begin
+        step_next = STEP_FIRST;
+        tracking_next = !d_first && !d_partial;
+        state_next = (d_first || d_partial) ? KAP_LOOP_PROC_WRITE : KAP_LOOP_PROC_POWER;
+      end
+      KAP_LOOP_PROC_POWER: begin
+        if (step == 4'd15) begin
+          step_next = STEP_FIRST;
+          if (period_end) begin
+            state_next = KAP_LOOP_PROC_EST;
+          end else begin
+            state_next = KAP_LOOP_PROC_PLL;
+            cordic_start_next = 1'b1;
+          end
+        end
+      end
+      KAP_LOOP_PROC_EST: begin
+        if (step == 4'd10) begin
+          step_next = step;
+          if (div_done) begin
+            step_next = STEP_FIRST;
+            state_next = KAP_LOOP_PROC_PLL;
+            cordic_start_next = 1'b1;
+          end
+        end
+      end
+      KAP_LOOP_PROC_PLL: begin
+        if (step != STEP_FIRST) begin
+          step_next = step;
+        end
+        if (cordic_done) begin
+          step_next = STEP_FIRST;
+          state_next = KAP_LOOP_PROC_FLL;
+          cordic_start_next = prev_ok;
+        end
+      end
+      KAP_LOOP_PROC_FLL: begin
+        if (step != STEP_FIRST) begin
+          step_next = step;
+        end
+        if (cordic_done || ((step == STEP_FIRST) && !prev_ok)) begin
+          step_next = STEP_FIRST;
+          state_next = KAP_LOOP_PROC_EARLY;
+          cordic_start_next = 1'b1;
+        end
+      end
+      KAP_LOOP_PROC_EARLY: begin
+        if (step != STEP_FIRST) begin
+          step_next = step;
+        end
+        if (cordic_done) begin
+          step_next = STEP_FIRST;
+          state_next = KAP_LOOP_PROC_LATE;
+          cordic_start_next = 1'b1;
+        end
+      end
+      KAP_LOOP_PROC_LATE: begin
+        if (step != STEP_FIRST) begin
+          step_next = step;
+        end
+        if (cordic_done) begin
+          step_next = STEP_FIRST;
+          state_next = KAP_LOOP_PROC_DLL;
+        end
+      end
+      KAP_LOOP_PROC_DLL: begin
+        if (step == 4'd2) begin
+          step_next = step;
+        end
+        if (div_done) begin
+          step_next = STEP_FIRST;
+          state_next = KAP_LOOP_PROC_BITSYNC;
+        end
+      end
+      KAP_LOOP_PROC_BITSYNC: begin
+        if (step == 4'd4) begin
+          step_next = STEP_FIRST;
+          state_next = KAP_LOOP_PROC_CARRIER;
+        end
+      end
+      KAP_LOOP_PROC_CARRIER: begin
+        if (step == 4'd8) begin
+          step_next = STEP_FIRST;
+          state_next = KAP_LOOP_PROC_CODE;
+        end
+      end
+      KAP_LOOP_PROC_CODE: begin
+        if (step == 4'd8) begin
+          step_next = STEP_FIRST;
+          state_next = KAP_LOOP_PROC_UPDATE;
+        end
+      end
+      KAP_LOOP_PROC_UPDATE: begin
+        step_next = STEP_FIRST;
+        if (update_done) begin
+          state_next = KAP_LOOP_PROC_WRITE;
+        end
+      end
+      KAP_LOOP_PROC_WRITE: begin
+        step_next = STEP_FIRST;
+        state_next = KAP_LOOP_PROC_RECORD;
+      end
+      default: begin
+        if (step != STEP_FIRST) begin
+          step_next = step;
+          if (!loop_rec_busy) begin
+            step_next = STEP_FIRST;
+            state_next = KAP_LOOP_PROC_IDLE;
+          end
+        end
+      end
+    endcase
+  end
+
+  integer hot;
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       state <= KAP_LOOP_PROC_IDLE;
       step <= STEP_FIRST;
       tracking <= 1'b0;
+      cordic_start <= 1'b0;
+      state_hot <= {{(STATE_COUNT - 1) {1'b0}}, 1'b1};
+      step_hot <= {{(STEP_COUNT - 1) {1'b0}}, 1'b1};
     end else begin
-      step <= step + 1'b1;
-      case (state)
-        KAP_LOOP_PROC_IDLE: begin
-          step <= STEP_FIRST;
-          if (!loop_dq_empty) begin
-            state <= KAP_LOOP_PROC_FETCH;
-          end
-        end
-        KAP_LOOP_PROC_FETCH: begin
-          state <= KAP_LOOP_PROC_LOAD;
-        end
-        KAP_LOOP_PROC_LOAD: begin
-          step <= STEP_FIRST;
-          tracking <= !d_first && !d_partial;
-          state <= (d_first || d_partial) ? KAP_LOOP_PROC_WRITE : KAP_LOOP_PROC_POWER;
-        end
-        KAP_LOOP_PROC_POWER: begin
-          if (step == 4'd15) begin
-            step <= STEP_FIRST;
-            if (period_end) begin
-              state <= KAP_LOOP_PROC_EST;
-            end else begin
-              state <= KAP_LOOP_PROC_PLL;
-            end
-          end
-        end
-        KAP_LOOP_PROC_EST: begin
-          if (step == 4'd10) begin
-            step <= step;
-            if (div_done) begin
-              step  <= STEP_FIRST;
-              state <= KAP_LOOP_PROC_PLL;
-            end
-          end
-        end
-        KAP_LOOP_PROC_PLL: begin
-          if (step != STEP_FIRST) begin
-            step <= step;
-          end
-          if (cordic_done) begin
-            step  <= STEP_FIRST;
-            state <= KAP_LOOP_PROC_FLL;
-          end
-        end
-        KAP_LOOP_PROC_FLL: begin
-          if (step != STEP_FIRST) begin
-            step <= step;
-          end
-          if (cordic_done || ((step == STEP_FIRST) && !prev_ok)) begin
-            step  <= STEP_FIRST;
-            state <= KAP_LOOP_PROC_EARLY;
-          end
-        end
-        KAP_LOOP_PROC_EARLY: begin
-          if (step != STEP_FIRST) begin
-            step <= step;
-          end
-          if (cordic_done) begin
-            step  <= STEP_FIRST;
-            state <= KAP_LOOP_PROC_LATE;
-          end
-        end
-        KAP_LOOP_PROC_LATE: begin
-          if (step != STEP_FIRST) begin
-            step <= step;
-          end
-          if (cordic_done) begin
-            step  <= STEP_FIRST;
-            state <= KAP_LOOP_PROC_DLL;
-          end
-        end
-        KAP_LOOP_PROC_DLL: begin
-          if (step == 4'd2) begin
-            step <= step;
-          end
-          if (div_done) begin
-            step  <= STEP_FIRST;
-            state <= KAP_LOOP_PROC_BITSYNC;
-          end
-        end
-        KAP_LOOP_PROC_BITSYNC: begin
-          if (step == 4'd4) begin
-            step  <= STEP_FIRST;
-            state <= KAP_LOOP_PROC_CARRIER;
-          end
-        end
-        KAP_LOOP_PROC_CARRIER: begin
-          if (step == 4'd8) begin
-            step  <= STEP_FIRST;
-            state <= KAP_LOOP_PROC_CODE;
-          end
-        end
-        KAP_LOOP_PROC_CODE: begin
-          if (step == 4'd8) begin
-            step  <= STEP_FIRST;
-            state <= KAP_LOOP_PROC_UPDATE;
-          end
-        end
-        KAP_LOOP_PROC_UPDATE: begin
-          step <= STEP_FIRST;
-          if (update_done) begin
-            state <= KAP_LOOP_PROC_WRITE;
-          end
-        end
-        KAP_LOOP_PROC_WRITE: begin
-          step  <= STEP_FIRST;
-          state <= KAP_LOOP_PROC_RECORD;
-        end
-        default: begin
-          if (step != STEP_FIRST) begin
-            step <= step;
-            if (!loop_rec_busy) begin
-              step  <= STEP_FIRST;
-              state <= KAP_LOOP_PROC_IDLE;
-            end
-          end
-        end
-      endcase
+      state <= state_next;
+      step <= step_next;
+      tracking <= tracking_next;
+      cordic_start <= cordic_start_next;
+      for (hot = 0; hot < STATE_COUNT; hot = hot + 1) begin
+        state_hot[hot] <= (state_next == hot[KAP_LOOP_PROC_STATE_W-1:0]);
+      end
+      for (hot = 0; hot < STEP_COUNT; hot = hot + 1) begin
+        step_hot[hot] <= (step_next == hot[KAP_LOOP_STEP_CNT_W-1:0]);
+      end
     end
   end
 
