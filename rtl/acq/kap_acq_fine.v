@@ -66,11 +66,15 @@ module kap_acq_fine (
   localparam ROUND_W = ACQ_DUMP_W + 1;
   localparam SQ_W = 2 * ACQ_FE_W;
   localparam Q_W = SQ_W + 1;
+  localparam Q_LOW_W = 17;
+  localparam Q_HIGH_W = Q_W - Q_LOW_W;
   localparam MAG_W = 2 * ACQ_FFT_W + 1;
+  localparam MAG_LOW_W = 20;
+  localparam MAG_HIGH_W = MAG_W - MAG_LOW_W;
   localparam E_HALF_W = ACQ_FE_W / 2;
-  localparam E_PART_W = ACQ_FE_W + E_HALF_W + 1;
+  localparam E_PROD_W = 2 * E_HALF_W;
   localparam X_HALF_W = ACQ_FFT_W / 2;
-  localparam X_PART_W = ACQ_FFT_W + X_HALF_W + 1;
+  localparam X_PROD_W = 2 * X_HALF_W;
   localparam signed [ROUND_W-1:0] FE_MAX = 32767;
   localparam signed [ROUND_W-1:0] FE_MIN = -32768;
   localparam signed [Q_W-1:0] Q_MAX = 524287;
@@ -124,6 +128,8 @@ module kap_acq_fine (
   reg [ACQ_IDX_W-1:0] start_sample;
   reg [ACQ_PHASE_W-1:0] word;
   reg [SH_W-1:0] shift;
+  reg signed [ROUND_W-1:0] round_half;
+  wire [SH_W-1:0] shift_next;
 
   // Snapshot reads
   reg rd_active;
@@ -164,26 +170,64 @@ module kap_acq_fine (
   reg signed [ACQ_FE_W-1:0] e_re_s4;
   reg signed [ACQ_FE_W-1:0] e_im_s4;
   reg dump_valid_s5;
-  reg signed [E_PART_W-1:0] re_sq_high_s5;
-  reg signed [E_PART_W-1:0] re_sq_low_s5;
-  reg signed [E_PART_W-1:0] im_sq_high_s5;
-  reg signed [E_PART_W-1:0] im_sq_low_s5;
-  reg signed [E_PART_W-1:0] cross_high_s5;
-  reg signed [E_PART_W-1:0] cross_low_s5;
+  reg [E_PROD_W-1:0] re_high_sq_s5;
+  reg [E_PROD_W-1:0] re_high_low_s5;
+  reg [E_PROD_W-1:0] re_low_sq_s5;
+  reg [E_PROD_W-1:0] im_high_sq_s5;
+  reg [E_PROD_W-1:0] im_high_low_s5;
+  reg [E_PROD_W-1:0] im_low_sq_s5;
+  reg [E_PROD_W-1:0] cross_high_high_s5;
+  reg [E_PROD_W-1:0] cross_high_low_s5;
+  reg [E_PROD_W-1:0] cross_low_high_s5;
+  reg [E_PROD_W-1:0] cross_low_low_s5;
+  reg [ACQ_FE_W-1:0] re_offset_s5;
+  reg [ACQ_FE_W-1:0] im_offset_s5;
   reg dump_valid_s6;
-  reg signed [Q_W-1:0] q_re_s6;
-  reg signed [Q_W-1:0] q_im_s6;
+  reg [Q_LOW_W:0] q_re_low_s6;
+  reg [Q_HIGH_W-1:0] q_re_save_s6;
+  reg [Q_HIGH_W-1:0] q_re_carry_s6;
+  reg [Q_LOW_W:0] q_im_low_s6;
+  reg [Q_HIGH_W-1:0] q_im_save_s6;
+  reg [Q_HIGH_W-1:0] q_im_carry_s6;
   reg dump_valid_s7;
   reg signed [ACQ_FFT_W-1:0] q_re_s7;
   reg signed [ACQ_FFT_W-1:0] q_im_s7;
-  wire signed [E_HALF_W:0] e_re_high;
-  wire signed [E_HALF_W:0] e_re_low;
-  wire signed [E_HALF_W:0] e_im_high;
-  wire signed [E_HALF_W:0] e_im_low;
+  wire [ACQ_FE_W-1:0] re_offset;
+  wire [ACQ_FE_W-1:0] im_offset;
+  wire [E_HALF_W-1:0] re_high;
+  wire [E_HALF_W-1:0] re_low;
+  wire [E_HALF_W-1:0] im_high;
+  wire [E_HALF_W-1:0] im_low;
+  wire [Q_W-1:0] re_term0;
+  wire [Q_W-1:0] re_term1;
+  wire [Q_W-1:0] re_term2;
+  wire [Q_W-1:0] re_term3;
+  wire [Q_W-1:0] re_term4;
+  wire [Q_W-1:0] re_term5;
+  wire [Q_W-1:0] im_term0;
+  wire [Q_W-1:0] im_term1;
+  wire [Q_W-1:0] im_term2;
+  wire [Q_W-1:0] im_term3;
+  wire [Q_W-1:0] im_term4;
+  wire [Q_W-1:0] re_save0;
+  wire [Q_W-1:0] re_carry0;
+  wire [Q_W-1:0] re_save1;
+  wire [Q_W-1:0] re_carry1;
+  wire [Q_W-1:0] re_save2;
+  wire [Q_W-1:0] re_carry2;
+  wire [Q_W-1:0] re_save3;
+  wire [Q_W-1:0] re_carry3;
+  wire [Q_W-1:0] im_save0;
+  wire [Q_W-1:0] im_carry0;
+  wire [Q_W-1:0] im_save1;
+  wire [Q_W-1:0] im_carry1;
+  wire [Q_W-1:0] im_save2;
+  wire [Q_W-1:0] im_carry2;
+  wire signed [Q_W-1:0] q_re_sum;
+  wire signed [Q_W-1:0] q_im_sum;
   reg [ACQ_DUMP_AW-1:0] dump_count;
   wire signed [ACQ_DUMP_W-1:0] acc_re_sum;
   wire signed [ACQ_DUMP_W-1:0] acc_im_sum;
-  wire signed [ROUND_W-1:0] round_half;
   wire signed [ROUND_W-1:0] shifted_re;
   wire signed [ROUND_W-1:0] shifted_im;
 
@@ -205,42 +249,43 @@ module kap_acq_fine (
   reg signed [ACQ_FFT_W-1:0] short_im_s1;
   reg short_valid_s2;
   reg [ACQ_FINE_BIN_W-1:0] short_index_s2;
-  reg signed [X_PART_W-1:0] short_re_high_s2;
-  reg signed [X_PART_W-1:0] short_re_low_s2;
-  reg signed [X_PART_W-1:0] short_im_high_s2;
-  reg signed [X_PART_W-1:0] short_im_low_s2;
+  reg [X_PROD_W-1:0] short_re_high_sq_s2;
+  reg [X_PROD_W-1:0] short_re_high_low_s2;
+  reg [X_PROD_W-1:0] short_re_low_sq_s2;
+  reg [X_PROD_W-1:0] short_im_high_sq_s2;
+  reg [X_PROD_W-1:0] short_im_high_low_s2;
+  reg [X_PROD_W-1:0] short_im_low_sq_s2;
+  reg [ACQ_FFT_W-1:0] short_re_offset_s2;
+  reg [ACQ_FFT_W-1:0] short_im_offset_s2;
   reg short_valid_s3;
   reg [ACQ_FINE_BIN_W-1:0] short_index_s3;
-  reg signed [X_PART_W-1:0] short_high_s3;
-  reg signed [X_PART_W-1:0] short_low_s3;
+  reg [MAG_LOW_W:0] short_mag_low_s3;
+  reg [MAG_HIGH_W-1:0] short_mag_save_s3;
+  reg [MAG_HIGH_W-1:0] short_mag_carry_s3;
   reg short_valid_s4;
   reg [ACQ_FINE_BIN_W-1:0] short_index_s4;
   reg [MAG_W-1:0] short_mag_s4;
-  wire signed [MAG_W-1:0] short_mag_sum;
-  wire signed [X_HALF_W:0] short_re_high;
-  wire signed [X_HALF_W:0] short_re_low;
-  wire signed [X_HALF_W:0] short_im_high;
-  wire signed [X_HALF_W:0] short_im_low;
-
-  // Half products widened to the sums
-  wire signed [Q_W-1:0] re_sq_high_wide = {
-    {(Q_W - E_PART_W) {re_sq_high_s5[E_PART_W-1]}}, re_sq_high_s5
-  };
-  wire signed [Q_W-1:0] re_sq_low_wide = {
-    {(Q_W - E_PART_W) {re_sq_low_s5[E_PART_W-1]}}, re_sq_low_s5
-  };
-  wire signed [Q_W-1:0] im_sq_high_wide = {
-    {(Q_W - E_PART_W) {im_sq_high_s5[E_PART_W-1]}}, im_sq_high_s5
-  };
-  wire signed [Q_W-1:0] im_sq_low_wide = {
-    {(Q_W - E_PART_W) {im_sq_low_s5[E_PART_W-1]}}, im_sq_low_s5
-  };
-  wire signed [Q_W-1:0] cross_high_wide = {
-    {(Q_W - E_PART_W) {cross_high_s5[E_PART_W-1]}}, cross_high_s5
-  };
-  wire signed [Q_W-1:0] cross_low_wide = {
-    {(Q_W - E_PART_W) {cross_low_s5[E_PART_W-1]}}, cross_low_s5
-  };
+  wire [MAG_W-1:0] short_mag_sum;
+  wire [ACQ_FFT_W-1:0] short_re_offset;
+  wire [ACQ_FFT_W-1:0] short_im_offset;
+  wire [X_HALF_W-1:0] short_re_high;
+  wire [X_HALF_W-1:0] short_re_low;
+  wire [X_HALF_W-1:0] short_im_high;
+  wire [X_HALF_W-1:0] short_im_low;
+  wire [MAG_W-1:0] mag_term0;
+  wire [MAG_W-1:0] mag_term1;
+  wire [MAG_W-1:0] mag_term2;
+  wire [MAG_W-1:0] mag_term3;
+  wire [MAG_W-1:0] mag_term4;
+  wire [MAG_W-1:0] mag_term5;
+  wire [MAG_W-1:0] mag_save0;
+  wire [MAG_W-1:0] mag_carry0;
+  wire [MAG_W-1:0] mag_save1;
+  wire [MAG_W-1:0] mag_carry1;
+  wire [MAG_W-1:0] mag_save2;
+  wire [MAG_W-1:0] mag_carry2;
+  wire [MAG_W-1:0] mag_save3;
+  wire [MAG_W-1:0] mag_carry3;
   reg [ACQ_FINE_BIN_W-1:0] short_count;
   reg [MAG_W-1:0] best_mag;
   reg [ACQ_FINE_BIN_W-1:0] best_index;
@@ -253,13 +298,17 @@ module kap_acq_fine (
       start_sample <= {ACQ_IDX_W{1'b0}};
       word <= {ACQ_PHASE_W{1'b0}};
       shift <= {SH_W{1'b0}};
+      round_half <= {ROUND_W{1'b0}};
     end else if (acq_start) begin
       entry <= acq_entry;
       start_sample <= {ACQ_IDX_W{1'b0}} - acq_tau;
       word <= acq_word;
-      shift <= {{(SH_W - ACQ_EXP_W) {acq_ef[ACQ_EXP_W-1]}}, acq_ef} + ACQ_FINE_SHIFT_BIAS;
+      shift <= shift_next;
+      round_half <= {{(ROUND_W - 1) {1'b0}}, 1'b1} <<< (shift_next - 1'b1);
     end
   end
+
+  assign shift_next = {{(SH_W - ACQ_EXP_W) {acq_ef[ACQ_EXP_W-1]}}, acq_ef} + ACQ_FINE_SHIFT_BIAS;
 
   assign acqseq_frep_mode = entry[TB_MODE_BIT];
   assign acqseq_frep_g1_poly = entry[TB_G1_POLY_LSB+:ACQ_LFSR_W];
@@ -469,7 +518,6 @@ module kap_acq_fine (
     end
   end
 
-  assign round_half = {{(ROUND_W - 1) {1'b0}}, 1'b1} <<< (shift - 1'b1);
   assign shifted_re = round_re_s3 >>> shift;
   assign shifted_im = round_im_s3 >>> shift;
 
@@ -483,23 +531,92 @@ module kap_acq_fine (
     e_re_s4 <= sat16(shifted_re);
     e_im_s4 <= sat16(shifted_im);
 
-    // Squares in half products, summed, then saturated
-    re_sq_high_s5 <= e_re_s4 * e_re_high;
-    re_sq_low_s5 <= e_re_s4 * e_re_low;
-    im_sq_high_s5 <= e_im_s4 * e_im_high;
-    im_sq_low_s5 <= e_im_s4 * e_im_low;
-    cross_high_s5 <= e_re_s4 * e_im_high;
-    cross_low_s5 <= e_re_s4 * e_im_low;
-    q_re_s6 <= ((re_sq_high_wide - im_sq_high_wide) <<< E_HALF_W) + re_sq_low_wide - im_sq_low_wide;
-    q_im_s6 <= ((cross_high_wide <<< E_HALF_W) + cross_low_wide) <<< 1;
-    q_re_s7 <= sat20(q_re_s6);
-    q_im_s7 <= sat20(q_im_s6);
+    // Byte products
+    re_high_sq_s5 <= re_high * re_high;
+    re_high_low_s5 <= re_high * re_low;
+    re_low_sq_s5 <= re_low * re_low;
+    im_high_sq_s5 <= im_high * im_high;
+    im_high_low_s5 <= im_high * im_low;
+    im_low_sq_s5 <= im_low * im_low;
+    cross_high_high_s5 <= re_high * im_high;
+    cross_high_low_s5 <= re_high * im_low;
+    cross_low_high_s5 <= re_low * im_high;
+    cross_low_low_s5 <= re_low * im_low;
+    re_offset_s5 <= re_offset;
+    im_offset_s5 <= im_offset;
+
+    // Low part of the sums
+    q_re_low_s6 <= {1'b0, re_save3[Q_LOW_W-1:0]} + {1'b0, re_carry3[Q_LOW_W-1:0]};
+    q_re_save_s6 <= re_save3[Q_W-1:Q_LOW_W];
+    q_re_carry_s6 <= re_carry3[Q_W-1:Q_LOW_W];
+    q_im_low_s6 <= {1'b0, im_save2[Q_LOW_W-1:0]} + {1'b0, im_carry2[Q_LOW_W-1:0]};
+    q_im_save_s6 <= im_save2[Q_W-1:Q_LOW_W];
+    q_im_carry_s6 <= im_carry2[Q_W-1:Q_LOW_W];
+
+    // High part, then saturation
+    q_re_s7 <= sat20(q_re_sum);
+    q_im_s7 <= sat20(q_im_sum);
   end
 
-  assign e_re_high = {e_re_s4[ACQ_FE_W-1], e_re_s4[ACQ_FE_W-1:E_HALF_W]};
-  assign e_re_low  = {1'b0, e_re_s4[E_HALF_W-1:0]};
-  assign e_im_high = {e_im_s4[ACQ_FE_W-1], e_im_s4[ACQ_FE_W-1:E_HALF_W]};
-  assign e_im_low  = {1'b0, e_im_s4[E_HALF_W-1:0]};
+  // We square in offset binary. The offset word e + 2^15 is e with its top
+  // bit flipped, so every byte product is unsigned and 8 by 8 bits. Since
+  // e^2 = (e + 2^15)^2 - 2^16 (e + 2^15) + 2^30, the offset words come back in
+  // shifted up 16 bits, and q_im keeps a 2^31 that rides in a free bit of one
+  // term. Inverted terms take the ones that complete them at the free bit 0 of
+  // the carry words. The carry-propagate add is split at bit Q_LOW_W across
+  // s6, so neither cycle holds a 33-bit ripple.
+  assign re_offset = {~e_re_s4[ACQ_FE_W-1], e_re_s4[ACQ_FE_W-2:0]};
+  assign im_offset = {~e_im_s4[ACQ_FE_W-1], e_im_s4[ACQ_FE_W-2:0]};
+  assign re_high = re_offset[ACQ_FE_W-1:E_HALF_W];
+  assign re_low = re_offset[E_HALF_W-1:0];
+  assign im_high = im_offset[ACQ_FE_W-1:E_HALF_W];
+  assign im_low = im_offset[E_HALF_W-1:0];
+
+  // e_re^2 - e_im^2
+  assign re_term0 = {1'b0, re_high_sq_s5, re_low_sq_s5};
+  assign re_term1 = ~{1'b0, im_high_sq_s5, im_low_sq_s5};
+  assign re_term2 = {
+    {(Q_W - E_PROD_W - E_HALF_W - 1) {1'b0}}, re_high_low_s5, {(E_HALF_W + 1) {1'b0}}
+  };
+  assign re_term3 = ~{
+    {(Q_W - E_PROD_W - E_HALF_W - 1) {1'b0}}, im_high_low_s5, {(E_HALF_W + 1) {1'b0}}
+  };
+  assign re_term4 = ~{1'b0, re_offset_s5, {ACQ_FE_W{1'b0}}};
+  assign re_term5 = {1'b0, im_offset_s5, {ACQ_FE_W{1'b0}}};
+  assign re_save0 = re_term0 ^ re_term1 ^ re_term2;
+  assign re_carry0 = carry_q(re_term0, re_term1, re_term2, 1'b1);
+  assign re_save1 = re_term3 ^ re_term4 ^ re_term5;
+  assign re_carry1 = carry_q(re_term3, re_term4, re_term5, 1'b1);
+  assign re_save2 = re_save0 ^ re_carry0 ^ re_save1;
+  assign re_carry2 = carry_q(re_save0, re_carry0, re_save1, 1'b1);
+  assign re_save3 = re_save2 ^ re_carry2 ^ re_carry1;
+  assign re_carry3 = carry_q(re_save2, re_carry2, re_carry1, 1'b0);
+
+  // 2 e_re e_im
+  assign im_term0 = {cross_high_high_s5, cross_low_low_s5, 1'b0};
+  assign im_term1 = {
+    2'b01, {(Q_W - E_PROD_W - E_HALF_W - 3) {1'b0}}, cross_high_low_s5, {(E_HALF_W + 1) {1'b0}}
+  };
+  assign im_term2 = {
+    {(Q_W - E_PROD_W - E_HALF_W - 1) {1'b0}}, cross_low_high_s5, {(E_HALF_W + 1) {1'b0}}
+  };
+  assign im_term3 = ~{1'b0, re_offset_s5, {ACQ_FE_W{1'b0}}};
+  assign im_term4 = ~{1'b0, im_offset_s5, {ACQ_FE_W{1'b0}}};
+  assign im_save0 = im_term0 ^ im_term1 ^ im_term2;
+  assign im_carry0 = carry_q(im_term0, im_term1, im_term2, 1'b1);
+  assign im_save1 = im_save0 ^ im_carry0 ^ im_term3;
+  assign im_carry1 = carry_q(im_save0, im_carry0, im_term3, 1'b1);
+  assign im_save2 = im_save1 ^ im_carry1 ^ im_term4;
+  assign im_carry2 = carry_q(im_save1, im_carry1, im_term4, 1'b0);
+
+  assign q_re_sum = {
+    q_re_save_s6 + q_re_carry_s6 + {{(Q_HIGH_W - 1) {1'b0}}, q_re_low_s6[Q_LOW_W]},
+    q_re_low_s6[Q_LOW_W-1:0]
+  };
+  assign q_im_sum = {
+    q_im_save_s6 + q_im_carry_s6 + {{(Q_HIGH_W - 1) {1'b0}}, q_im_low_s6[Q_LOW_W]},
+    q_im_low_s6[Q_LOW_W-1:0]
+  };
 
   kap_ram_1r1w #(
       .WIDTH (2 * ACQ_FFT_W),
@@ -583,12 +700,40 @@ module kap_acq_fine (
   // A 256-point frame indexes bins 0 to 255
   assign unused_index_high = fft_fwd_index[ACQ_IDX_W-1:ACQ_FINE_BIN_W];
 
-  assign short_re_high = {short_re_s1[ACQ_FFT_W-1], short_re_s1[ACQ_FFT_W-1:X_HALF_W]};
-  assign short_re_low = {1'b0, short_re_s1[X_HALF_W-1:0]};
-  assign short_im_high = {short_im_s1[ACQ_FFT_W-1], short_im_s1[ACQ_FFT_W-1:X_HALF_W]};
-  assign short_im_low = {1'b0, short_im_s1[X_HALF_W-1:0]};
-  assign short_mag_sum = {short_high_s3, {X_HALF_W{1'b0}}} +
-      {{X_HALF_W{short_low_s3[X_PART_W-1]}}, short_low_s3};
+  // Magnitudes in offset binary from 10-bit halves, as for the dump squares,
+  // with the 2^39 that the offsets leave, and the add split at bit MAG_LOW_W
+  // across s3
+  assign short_re_offset = {~short_re_s1[ACQ_FFT_W-1], short_re_s1[ACQ_FFT_W-2:0]};
+  assign short_im_offset = {~short_im_s1[ACQ_FFT_W-1], short_im_s1[ACQ_FFT_W-2:0]};
+  assign short_re_high = short_re_offset[ACQ_FFT_W-1:X_HALF_W];
+  assign short_re_low = short_re_offset[X_HALF_W-1:0];
+  assign short_im_high = short_im_offset[ACQ_FFT_W-1:X_HALF_W];
+  assign short_im_low = short_im_offset[X_HALF_W-1:0];
+
+  assign mag_term0 = {1'b0, short_re_high_sq_s2, short_re_low_sq_s2};
+  assign mag_term1 = {1'b0, short_im_high_sq_s2, short_im_low_sq_s2};
+  assign mag_term2 = {
+    2'b01, {(MAG_W - X_PROD_W - X_HALF_W - 3) {1'b0}}, short_re_high_low_s2, {(X_HALF_W + 1) {1'b0}}
+  };
+  assign mag_term3 = {
+    {(MAG_W - X_PROD_W - X_HALF_W - 1) {1'b0}}, short_im_high_low_s2, {(X_HALF_W + 1) {1'b0}}
+  };
+  assign mag_term4 = ~{1'b0, short_re_offset_s2, {ACQ_FFT_W{1'b0}}};
+  assign mag_term5 = ~{1'b0, short_im_offset_s2, {ACQ_FFT_W{1'b0}}};
+  assign mag_save0 = mag_term0 ^ mag_term1 ^ mag_term2;
+  assign mag_carry0 = carry_mag(mag_term0, mag_term1, mag_term2, 1'b1);
+  assign mag_save1 = mag_term3 ^ mag_term4 ^ mag_term5;
+  assign mag_carry1 = carry_mag(mag_term3, mag_term4, mag_term5, 1'b1);
+  assign mag_save2 = mag_save0 ^ mag_carry0 ^ mag_save1;
+  assign mag_carry2 = carry_mag(mag_save0, mag_carry0, mag_save1, 1'b0);
+  assign mag_save3 = mag_save2 ^ mag_carry2 ^ mag_carry1;
+  assign mag_carry3 = carry_mag(mag_save2, mag_carry2, mag_carry1, 1'b0);
+
+  assign short_mag_sum = {
+    short_mag_save_s3 + short_mag_carry_s3 +
+        {{(MAG_HIGH_W - 1) {1'b0}}, short_mag_low_s3[MAG_LOW_W]},
+    short_mag_low_s3[MAG_LOW_W-1:0]
+  };
 
   // The enable keeps these apart from the spectrum path's copy of the same
   // output, so the multipliers get registers of their own
@@ -602,16 +747,42 @@ module kap_acq_fine (
 
   always @(posedge clk_core) begin
     short_index_s2 <= short_index_s1;
-    short_re_high_s2 <= short_re_s1 * short_re_high;
-    short_re_low_s2 <= short_re_s1 * short_re_low;
-    short_im_high_s2 <= short_im_s1 * short_im_high;
-    short_im_low_s2 <= short_im_s1 * short_im_low;
+    short_re_high_sq_s2 <= short_re_high * short_re_high;
+    short_re_high_low_s2 <= short_re_high * short_re_low;
+    short_re_low_sq_s2 <= short_re_low * short_re_low;
+    short_im_high_sq_s2 <= short_im_high * short_im_high;
+    short_im_high_low_s2 <= short_im_high * short_im_low;
+    short_im_low_sq_s2 <= short_im_low * short_im_low;
+    short_re_offset_s2 <= short_re_offset;
+    short_im_offset_s2 <= short_im_offset;
     short_index_s3 <= short_index_s2;
-    short_high_s3 <= short_re_high_s2 + short_im_high_s2;
-    short_low_s3 <= short_re_low_s2 + short_im_low_s2;
+    short_mag_low_s3 <= {1'b0, mag_save3[MAG_LOW_W-1:0]} + {1'b0, mag_carry3[MAG_LOW_W-1:0]};
+    short_mag_save_s3 <= mag_save3[MAG_W-1:MAG_LOW_W];
+    short_mag_carry_s3 <= mag_carry3[MAG_W-1:MAG_LOW_W];
     short_index_s4 <= short_index_s3;
     short_mag_s4 <= short_mag_sum;
   end
+
+  // Carry word of a carry-save step, with carry_in in its free bit 0
+  function [Q_W-1:0] carry_q;
+    input [Q_W-1:0] a;
+    input [Q_W-1:0] b;
+    input [Q_W-1:0] c;
+    input carry_in;
+    begin
+      carry_q = (((a & b) | (a & c) | (b & c)) << 1) | {{(Q_W - 1) {1'b0}}, carry_in};
+    end
+  endfunction
+
+  function [MAG_W-1:0] carry_mag;
+    input [MAG_W-1:0] a;
+    input [MAG_W-1:0] b;
+    input [MAG_W-1:0] c;
+    input carry_in;
+    begin
+      carry_mag = (((a & b) | (a & c) | (b & c)) << 1) | {{(MAG_W - 1) {1'b0}}, carry_in};
+    end
+  endfunction
 
   function signed [ACQ_FE_W-1:0] sat16;
     input signed [ROUND_W-1:0] value;

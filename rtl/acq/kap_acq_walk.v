@@ -29,6 +29,8 @@ module kap_acq_walk (
   `include "kap_acq.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam HALF_W = ACQ_PHASE_W / 2;
+
   input wire clk_core;
   input wire rst_core_n;
   input wire acq_init;
@@ -59,10 +61,21 @@ module kap_acq_walk (
   reg [ACQ_PHASE_W-1:0] bin_step;
   reg ordinal;
 
+  // Next bin's word, with both choices of its high half
+  reg [HALF_W:0] next_low;
+  reg [HALF_W-1:0] next_high;
+  reg [HALF_W-1:0] next_high_carry;
+
   wire [ACQ_CODE_W-1:0] code;
   wire [ACQ_CODES-1:0] code_bit;
   wire [ACQ_BIN_W-1:0] bin_wide;
   wire [ACQ_BIN_W-1:0] bin_last;
+  wire advance;
+  wire restart;
+  wire [ACQ_PHASE_W-1:0] word_next;
+  wire [3*HALF_W:0] init_halves;
+  wire [3*HALF_W:0] restart_halves;
+  wire [3*HALF_W:0] advance_halves;
 
   assign code = lowest(remaining);
   assign code_bit = {{(ACQ_CODES - 1) {1'b0}}, 1'b1} << code;
@@ -79,6 +92,31 @@ module kap_acq_walk (
   assign acq_first_bin = (bin == {ACQ_CODE_W{1'b0}});
   assign acq_last_bin = (bin_wide == bin_last);
   assign acq_ordinal = ordinal;
+
+  // The 32-bit word + bin_step is not added in the cycle of a step. The halves
+  // of the next word are kept ready instead, and each change of word or step
+  // adds 16-bit halves only. All three sums are formed from registers, so the
+  // step, which comes late, only picks one.
+  assign advance = acq_step && acq_valid && acq_last_ms && !acq_last_bin;
+  assign restart = acq_step && acq_valid && acq_last_ms && acq_last_bin;
+  assign word_next = {next_low[HALF_W] ? next_high_carry : next_high, next_low[HALF_W-1:0]};
+  assign init_halves = next_halves(acq_bin_start, acq_bin_step);
+  assign restart_halves = next_halves(bin_start, bin_step);
+  assign advance_halves = next_halves(word_next, bin_step);
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      next_low <= {(HALF_W + 1) {1'b0}};
+      next_high <= {HALF_W{1'b0}};
+      next_high_carry <= {{(HALF_W - 1) {1'b0}}, 1'b1};
+    end else if (acq_init) begin
+      {next_high_carry, next_high, next_low} <= init_halves;
+    end else if (restart) begin
+      {next_high_carry, next_high, next_low} <= restart_halves;
+    end else if (advance) begin
+      {next_high_carry, next_high, next_low} <= advance_halves;
+    end
+  end
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -111,13 +149,26 @@ module kap_acq_walk (
           ordinal <= !ordinal;
         end else begin
           bin  <= bin + 1'b1;
-          word <= word + bin_step;
+          word <= word_next;
         end
       end else begin
         ms <= ms + 1'b1;
       end
     end
   end
+
+  // High half plus one, high half, and low half with its carry of word + step
+  function [3*HALF_W:0] next_halves;
+    input [ACQ_PHASE_W-1:0] base;
+    input [ACQ_PHASE_W-1:0] step;
+    begin
+      next_halves = {
+        base[ACQ_PHASE_W-1:HALF_W] + step[ACQ_PHASE_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, 1'b1},
+        base[ACQ_PHASE_W-1:HALF_W] + step[ACQ_PHASE_W-1:HALF_W],
+        {1'b0, base[HALF_W-1:0]} + {1'b0, step[HALF_W-1:0]}
+      };
+    end
+  endfunction
 
   // Lowest set bit
   function [ACQ_CODE_W-1:0] lowest;

@@ -36,6 +36,8 @@ module kap_acq_xspec (
   localparam SUM_W = PROD_W + 1;
   localparam LOW_W = SUM_W / 2;
   localparam ROUND_W = SUM_W + 1;
+  localparam Z_LOW_W = 19;
+  localparam Z_HIGH_W = ROUND_W - Z_LOW_W;
   localparam ABS_W = ACQ_SPEC_W + 1;
   localparam [ACQ_IDX_W-1:0] COUNT_LAST = 11'd2047;
   localparam signed [ACQ_FFT_W-1:0] SPEC_MAX = 20'sd32767;
@@ -147,11 +149,15 @@ module kap_acq_xspec (
   reg [PROD_W-1:0] ii_s4;
   reg [PROD_W-1:0] ir_s4;
   reg [PROD_W-1:0] ri_s4;
+  reg [ROUND_W-1:0] round_half_s4;
   reg corr_valid_s5;
   reg corr_first_s5;
-  reg signed [SUM_W-1:0] z_re_s5;
-  reg signed [SUM_W-1:0] z_im_s5;
-  reg signed [ROUND_W-1:0] round_half_s5;
+  reg [Z_LOW_W:0] z_re_low_s5;
+  reg [Z_HIGH_W-1:0] z_re_save_s5;
+  reg [Z_HIGH_W-1:0] z_re_carry_s5;
+  reg [Z_LOW_W:0] z_im_low_s5;
+  reg [Z_HIGH_W-1:0] z_im_save_s5;
+  reg [Z_HIGH_W-1:0] z_im_carry_s5;
   reg corr_valid_s6;
   reg corr_first_s6;
   reg signed [ROUND_W-1:0] z_re_s6;
@@ -175,10 +181,14 @@ module kap_acq_xspec (
   wire [SUM_W-1:0] ir_total;
   wire [SUM_W-1:0] ri_total;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [SUM_W-1:0] rr_wide;
-  wire [SUM_W-1:0] ii_wide;
-  wire [SUM_W-1:0] ir_wide;
-  wire [SUM_W-1:0] ri_flip;
+  wire [ROUND_W-1:0] rr_wide;
+  wire [ROUND_W-1:0] ii_wide;
+  wire [ROUND_W-1:0] ir_wide;
+  wire [ROUND_W-1:0] ri_flip;
+  wire [ROUND_W-1:0] z_re_save;
+  wire [ROUND_W-1:0] z_re_carry;
+  wire [ROUND_W-1:0] z_im_save;
+  wire [ROUND_W-1:0] z_im_carry;
   wire signed [ROUND_W-1:0] round_half;
   wire signed [ROUND_W-1:0] shifted_re;
   wire signed [ROUND_W-1:0] shifted_im;
@@ -444,29 +454,47 @@ module kap_acq_xspec (
   assign ii_total = add_split({1'b0, ii_sum_s3}, {1'b0, ii_carry_s3}, 1'b0);
   assign ir_total = add_split({1'b0, ir_sum_s3}, {1'b0, ir_carry_s3}, 1'b0);
   assign ri_total = add_split({1'b0, ri_sum_s3}, {1'b0, ri_carry_s3}, 1'b0);
-  assign rr_wide  = {rr_s4[PROD_W-1], rr_s4};
-  assign ii_wide  = {ii_s4[PROD_W-1], ii_s4};
-  assign ir_wide  = {ir_s4[PROD_W-1], ir_s4};
-  assign ri_flip  = ~{ri_s4[PROD_W-1], ri_s4};
+  assign rr_wide = {{(ROUND_W - PROD_W) {rr_s4[PROD_W-1]}}, rr_s4};
+  assign ii_wide = {{(ROUND_W - PROD_W) {ii_s4[PROD_W-1]}}, ii_s4};
+  assign ir_wide = {{(ROUND_W - PROD_W) {ir_s4[PROD_W-1]}}, ir_s4};
+  assign ri_flip = ~{{(ROUND_W - PROD_W) {ri_s4[PROD_W-1]}}, ri_s4};
+
+  // The conjugate product and its rounding half go into one carry-save step,
+  // and the carry-propagate add is split at bit Z_LOW_W across s5. The one
+  // that completes the negated ri enters at the free bit 0 of its carry word.
+  assign z_re_save = rr_wide ^ ii_wide ^ round_half_s4;
+  assign z_re_carry = carry_word(rr_wide, ii_wide, round_half_s4, 1'b0);
+  assign z_im_save = ir_wide ^ ri_flip ^ round_half_s4;
+  assign z_im_carry = carry_word(ir_wide, ri_flip, round_half_s4, 1'b1);
 
   always @(posedge clk_core) begin
     rr_s4 <= rr_total[PROD_W-1:0];
     ii_s4 <= ii_total[PROD_W-1:0];
     ir_s4 <= ir_total[PROD_W-1:0];
     ri_s4 <= ri_total[PROD_W-1:0];
+    round_half_s4 <= round_half;
 
-    // Conjugate product
-    z_re_s5 <= add_split(rr_wide, ii_wide, 1'b0);
-    z_im_s5 <= add_split(ir_wide, ri_flip, 1'b1);
-    round_half_s5 <= round_half;
+    // Conjugate product with rounding, low part
+    z_re_low_s5 <= {1'b0, z_re_save[Z_LOW_W-1:0]} + {1'b0, z_re_carry[Z_LOW_W-1:0]};
+    z_re_save_s5 <= z_re_save[ROUND_W-1:Z_LOW_W];
+    z_re_carry_s5 <= z_re_carry[ROUND_W-1:Z_LOW_W];
+    z_im_low_s5 <= {1'b0, z_im_save[Z_LOW_W-1:0]} + {1'b0, z_im_carry[Z_LOW_W-1:0]};
+    z_im_save_s5 <= z_im_save[ROUND_W-1:Z_LOW_W];
+    z_im_carry_s5 <= z_im_carry[ROUND_W-1:Z_LOW_W];
 
-    // Rounding
-    z_re_s6 <= z_re_s5 + round_half_s5;
-    z_im_s6 <= z_im_s5 + round_half_s5;
+    // High part
+    z_re_s6 <= {
+      z_re_save_s5 + z_re_carry_s5 + {{(Z_HIGH_W - 1) {1'b0}}, z_re_low_s5[Z_LOW_W]},
+      z_re_low_s5[Z_LOW_W-1:0]
+    };
+    z_im_s6 <= {
+      z_im_save_s5 + z_im_carry_s5 + {{(Z_HIGH_W - 1) {1'b0}}, z_im_low_s5[Z_LOW_W]},
+      z_im_low_s5[Z_LOW_W-1:0]
+    };
   end
 
-  assign round_half = (exp_s4 == {ACQ_EXP_W{1'b0}}) ? {ROUND_W{1'b0}} :
-      ({{(ROUND_W - 1) {1'b0}}, 1'b1} <<< (exp_s4 - 1'b1));
+  assign round_half = (exp_s3 == {ACQ_EXP_W{1'b0}}) ? {ROUND_W{1'b0}} :
+      ({{(ROUND_W - 1) {1'b0}}, 1'b1} <<< (exp_s3 - 1'b1));
   assign shifted_re = z_re_s6 >>> exp_s6;
   assign shifted_im = z_im_s6 >>> exp_s6;
 
@@ -499,6 +527,17 @@ module kap_acq_xspec (
       end else begin
         sat20 = value[ACQ_FFT_W-1:0];
       end
+    end
+  endfunction
+
+  // Carry word of a carry-save step, with carry_in in its free bit 0
+  function [ROUND_W-1:0] carry_word;
+    input [ROUND_W-1:0] a;
+    input [ROUND_W-1:0] b;
+    input [ROUND_W-1:0] c;
+    input carry_in;
+    begin
+      carry_word = (((a & b) | (a & c) | (b & c)) << 1) | {{(ROUND_W - 1) {1'b0}}, carry_in};
     end
   endfunction
 
