@@ -333,12 +333,12 @@ module kap_corr #(
   wire valid_s1 = valid_pipe[1];
   wire valid_s3 = valid_pipe[3];
   wire valid_s4 = valid_pipe[4];
-  wire valid_s7 = valid_pipe[7];
+  wire valid_s6 = valid_pipe[6];
   wire valid_s9 = valid_pipe[9];
   wire [KAP_CH_W-1:0] ch_s3 = ch_pipe[2*KAP_CH_W+:KAP_CH_W];
   wire [KAP_CH_W-1:0] ch_s4 = ch_pipe[3*KAP_CH_W+:KAP_CH_W];
   wire [KAP_CH_W-1:0] ch_s5 = ch_pipe[4*KAP_CH_W+:KAP_CH_W];
-  wire [KAP_CH_W-1:0] ch_s7 = ch_pipe[6*KAP_CH_W+:KAP_CH_W];
+  wire [KAP_CH_W-1:0] ch_s6 = ch_pipe[5*KAP_CH_W+:KAP_CH_W];
   wire [KAP_CH_W-1:0] ch_s9 = ch_pipe[8*KAP_CH_W+:KAP_CH_W];
   wire buffer_s1 = buffer_pipe[1];
   wire buffer_s4 = buffer_pipe[4];
@@ -401,7 +401,7 @@ module kap_corr #(
   wire [CW_W-1:0] word_s0;
   reg [CW_W-1:0] word_s1;
   wire [CW_W-1:0] word_next_s4;
-  wire [CORR_SUMS_W-1:0] sums_s8;
+  wire [CORR_SUMS_W-1:0] sums_s7;
   wire [CORR_SUMS_W-1:0] sums_close_s9;
   wire [CORR_SUMS_W-1:0] sums_open_s9;
   wire [LUPD_W-1:0] update_s1;
@@ -433,9 +433,9 @@ module kap_corr #(
       .wr_en  (valid_s9),
       .wr_addr(ch_s9),
       .wr_data(sums_open_s9),
-      .rd_en  (valid_s7),
-      .rd_addr(ch_s7),
-      .rd_data(sums_s8)
+      .rd_en  (valid_s6),
+      .rd_addr(ch_s6),
+      .rd_data(sums_s7)
   );
 
   kap_ram_1r1w #(
@@ -677,7 +677,7 @@ module kap_corr #(
       .mask_open_s5  (mask_open_s5),
       .fresh_close_s5(fresh_close_s5),
       .fresh_open_s5 (fresh_open_s5),
-      .sums_s8       (sums_s8),
+      .sums_s7       (sums_s7),
       .sums_close_s9 (sums_close_s9),
       .sums_open_s9  (sums_open_s9)
   );

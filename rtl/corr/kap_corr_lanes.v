@@ -2,7 +2,9 @@
 // noise chips from the chip window, wipes the carrier off its sample, and the
 // eight lanes are summed twice, once for the dump that closes in this block and
 // once for the dump that stays open. Both sums saturate when they meet the
-// accumulator word.
+// accumulator word. The open sums are read in stage 6, so stage 7 can prepare
+// the upper part of each accumulator word and stage 8 only adds the lower
+// part and picks the upper one.
 module kap_corr_lanes (
     clk_core,
     rst_core_n,
@@ -16,7 +18,7 @@ module kap_corr_lanes (
     mask_open_s5,
     fresh_close_s5,
     fresh_open_s5,
-    sums_s8,
+    sums_s7,
     sums_close_s9,
     sums_open_s9
 );
@@ -41,7 +43,7 @@ module kap_corr_lanes (
   input wire [KAP_LANES-1:0] mask_open_s5;
   input wire fresh_close_s5;
   input wire fresh_open_s5;
-  input wire [CORR_SUMS_W-1:0] sums_s8;
+  input wire [CORR_SUMS_W-1:0] sums_s7;
   output reg [CORR_SUMS_W-1:0] sums_close_s9;
   output reg [CORR_SUMS_W-1:0] sums_open_s9;
 
@@ -229,45 +231,80 @@ module kap_corr_lanes (
   endgenerate
 
   // Saturating accumulation; a fresh dump starts from zero
+  //
+  // A tree word is CORR_TREE_W bits wide, so it moves the upper part of the
+  // accumulator word by -1, 0 or +1. Stage 7 registers all three choices,
+  // already clamped, with a flag for each step that saturates. A saturating
+  // step keeps the upper part as it is (0x3ff or 0x400) and fills the lower
+  // part with ones or zeros.
+  localparam LOW_W = CORR_TREE_W;
+  localparam HIGH_W = KAP_ACC_W - LOW_W;
+  localparam [HIGH_W-1:0] HIGH_TOP = {1'b0, {(HIGH_W - 1) {1'b1}}};
+  localparam [HIGH_W-1:0] HIGH_BOTTOM = {1'b1, {(HIGH_W - 1) {1'b0}}};
+
   generate
     for (sum = 0; sum < CORR_SUMS; sum = sum + 1) begin : g_sum
-      wire signed [CORR_RAW_W-1:0] held;
-      wire signed [CORR_RAW_W-1:0] close_base;
-      wire signed [CORR_RAW_W-1:0] open_base;
-      wire signed [CORR_RAW_W-1:0] close_tree;
-      wire signed [CORR_RAW_W-1:0] open_tree;
-      wire signed [CORR_RAW_W-1:0] close_raw;
-      wire signed [CORR_RAW_W-1:0] open_raw;
+      wire [KAP_ACC_W-1:0] held;
+      wire [HIGH_W-1:0] held_high;
+      reg [LOW_W-1:0] low_s8;
+      reg [HIGH_W-1:0] high_s8;
+      reg [HIGH_W-1:0] high_up_s8;
+      reg [HIGH_W-1:0] high_down_s8;
+      reg top_s8;
+      reg bottom_s8;
+      wire [LOW_W-1:0] close_tree;
+      wire [LOW_W-1:0] open_tree;
 
-      assign held = {sums_s8[(sum+1)*KAP_ACC_W-1], sums_s8[sum*KAP_ACC_W+:KAP_ACC_W]};
-      assign close_base = held & {CORR_RAW_W{!fresh_close_s8}};
-      assign open_base = held & {CORR_RAW_W{!fresh_open_s8}};
-      assign close_tree = {
-        {(CORR_RAW_W - CORR_TREE_W) {trees_s8[(sum+1)*CORR_TREE_W-1]}},
-        trees_s8[sum*CORR_TREE_W+:CORR_TREE_W]
-      };
-      assign open_tree = {
-        {(CORR_RAW_W - CORR_TREE_W) {trees_s8[(CORR_SUMS+sum+1)*CORR_TREE_W-1]}},
-        trees_s8[(CORR_SUMS+sum)*CORR_TREE_W+:CORR_TREE_W]
-      };
-      assign close_raw = close_base + close_tree;
-      assign open_raw = open_base + open_tree;
+      assign held = sums_s7[sum*KAP_ACC_W+:KAP_ACC_W];
+      assign held_high = held[KAP_ACC_W-1:LOW_W];
 
       always @(posedge clk_core) begin
-        sums_close_s9[sum*KAP_ACC_W+:KAP_ACC_W] <= saturate(close_raw);
-        sums_open_s9[sum*KAP_ACC_W+:KAP_ACC_W]  <= saturate(open_raw);
+        low_s8       <= held[LOW_W-1:0];
+        high_s8      <= held_high;
+        high_up_s8   <= (held_high == HIGH_TOP) ? held_high : held_high + 1'b1;
+        high_down_s8 <= (held_high == HIGH_BOTTOM) ? held_high : held_high - 1'b1;
+        top_s8       <= (held_high == HIGH_TOP);
+        bottom_s8    <= (held_high == HIGH_BOTTOM);
+      end
+
+      assign close_tree = trees_s8[sum*CORR_TREE_W+:CORR_TREE_W];
+      assign open_tree = trees_s8[(CORR_SUMS+sum)*CORR_TREE_W+:CORR_TREE_W];
+
+      always @(posedge clk_core) begin
+        sums_close_s9[sum*KAP_ACC_W+:KAP_ACC_W] <= fresh_close_s8 ? widen(close_tree) :
+            accumulate(low_s8, high_s8, high_up_s8, high_down_s8, top_s8, bottom_s8, close_tree);
+        sums_open_s9[sum*KAP_ACC_W+:KAP_ACC_W] <= fresh_open_s8 ? widen(open_tree) :
+            accumulate(low_s8, high_s8, high_up_s8, high_down_s8, top_s8, bottom_s8, open_tree);
       end
     end
   endgenerate
 
-  function [KAP_ACC_W-1:0] saturate;
-    input [CORR_RAW_W-1:0] raw;
+  function [KAP_ACC_W-1:0] widen;
+    input [LOW_W-1:0] word;
     begin
-      if (raw[CORR_RAW_W-1] == raw[CORR_RAW_W-2]) begin
-        saturate = raw[KAP_ACC_W-1:0];
-      end else begin
-        saturate = {raw[CORR_RAW_W-1], {(KAP_ACC_W - 1) {!raw[CORR_RAW_W-1]}}};
-      end
+      widen = {{HIGH_W{word[LOW_W-1]}}, word};
+    end
+  endfunction
+
+  function [KAP_ACC_W-1:0] accumulate;
+    input [LOW_W-1:0] low;
+    input [HIGH_W-1:0] high;
+    input [HIGH_W-1:0] high_up;
+    input [HIGH_W-1:0] high_down;
+    input top;
+    input bottom;
+    input [LOW_W-1:0] word;
+    reg [LOW_W:0] low_sum;
+    reg up;
+    reg down;
+    reg clamp;
+    begin
+      low_sum = {1'b0, low} + {1'b0, word};
+      up = low_sum[LOW_W] && !word[LOW_W-1];
+      down = !low_sum[LOW_W] && word[LOW_W-1];
+      clamp = (up && top) || (down && bottom);
+      accumulate[KAP_ACC_W-1:LOW_W] = up ? high_up : down ? high_down : high;
+      accumulate[LOW_W-1:0] = clamp ? {LOW_W{!word[LOW_W-1]}} : low_sum[LOW_W-1:0];
     end
   endfunction
 

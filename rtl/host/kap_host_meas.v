@@ -1,8 +1,9 @@
 // Measurement FIFO between the record writer and the AXI4-Stream master. At
 // the first beat of each record we check that the whole record fits and
 // otherwise drop all its beats, since the writer never waits. The RAM read
-// latency is hidden by a three-slot output stage fed ahead of demand, and
-// m_axis_tdata and m_axis_tlast come straight from its head slot.
+// latency is hidden by a three-slot output ring fed ahead of demand. Beats
+// stay in the slot they were fetched into, and m_axis_tdata and m_axis_tlast
+// are picked from the head slot by a one-hot pointer.
 module kap_host_meas (
     clk_core,
     rst_core_n,
@@ -51,6 +52,8 @@ module kap_host_meas (
   reg out_valid_q;
   reg [HOST_MEAS_BEAT_W-1:0] slot_data_q[0:HOST_OUT_SLOTS-1];
   reg [HOST_OUT_SLOTS-1:0] slot_last_q;
+  reg [HOST_OUT_SLOTS-1:0] head_slot_q;
+  reg [HOST_OUT_SLOTS-1:0] fill_slot_q;
 
   wire [HOST_MEAS_BEAT_W-1:0] fetch_data;
   wire fetch_last;
@@ -59,21 +62,17 @@ module kap_host_meas (
   wire fetch = (stored_q != {HOST_MEAS_LEVEL_W{1'b0}}) && (occupied < HOST_OUT_SLOTS);
 
   // Both outcomes of a pop are formed from flops, so m_axis_tready, which arrives late
-  // from the consumer, only selects between them.
+  // from the consumer, only selects between them. It reaches no data slot: a
+  // pop moves the head pointer, and a fetched beat lands at the fill pointer.
   wire [HOST_OUT_CNT_W-1:0] fetch_cnt = {{(HOST_OUT_CNT_W - 1) {1'b0}}, fetch_q};
   wire [HOST_OUT_CNT_W-1:0] cnt_stay = out_cnt_q + fetch_cnt;
   wire [HOST_OUT_CNT_W-1:0] cnt_popped = out_cnt_q - {{(HOST_OUT_CNT_W - 1) {1'b0}}, 1'b1} + fetch_cnt;
   wire [HOST_OUT_CNT_W-1:0] out_cnt_d = pop ? cnt_popped : cnt_stay;
   wire valid_stay = (cnt_stay != {HOST_OUT_CNT_W{1'b0}});
   wire valid_popped = (cnt_popped != {HOST_OUT_CNT_W{1'b0}});
-  wire [HOST_OUT_SLOTS-1:0] fill_stay;
-  wire [HOST_OUT_SLOTS-1:0] fill_popped;
-  assign fill_stay[0]   = fetch_q && (out_cnt_q == 2'd0);
-  assign fill_stay[1]   = fetch_q && (out_cnt_q == 2'd1);
-  assign fill_stay[2]   = fetch_q && (out_cnt_q == 2'd2);
-  assign fill_popped[0] = fetch_q && (out_cnt_q == 2'd1);
-  assign fill_popped[1] = fetch_q && (out_cnt_q == 2'd2);
-  assign fill_popped[2] = fetch_q && (out_cnt_q == 2'd3);
+  wire [HOST_OUT_SLOTS-1:0] head_slot_next = {head_slot_q[HOST_OUT_SLOTS-2:0], head_slot_q[HOST_OUT_SLOTS-1]};
+  wire [HOST_OUT_SLOTS-1:0] fill_slot_next = {fill_slot_q[HOST_OUT_SLOTS-2:0], fill_slot_q[HOST_OUT_SLOTS-1]};
+  wire [HOST_OUT_SLOTS-1:0] fill = fill_slot_q & {HOST_OUT_SLOTS{fetch_q}};
   wire [HOST_MEAS_LEVEL_W-1:0] push_one = {{(HOST_MEAS_LEVEL_W - 1) {1'b0}}, push};
   wire [HOST_MEAS_LEVEL_W-1:0] pop_one = {{(HOST_MEAS_LEVEL_W - 1) {1'b0}}, pop};
   wire [HOST_MEAS_LEVEL_W-1:0] fetch_one = {{(HOST_MEAS_LEVEL_W - 1) {1'b0}}, fetch};
@@ -140,38 +139,49 @@ module kap_host_meas (
       .rd_data(fetch_last)
   );
 
-  // Output stage occupancy
+  // Output ring occupancy and pointers
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       out_cnt_q   <= {HOST_OUT_CNT_W{1'b0}};
       out_valid_q <= 1'b0;
       slot_last_q <= {HOST_OUT_SLOTS{1'b0}};
+      head_slot_q <= {{(HOST_OUT_SLOTS - 1) {1'b0}}, 1'b1};
+      fill_slot_q <= {{(HOST_OUT_SLOTS - 1) {1'b0}}, 1'b1};
     end else begin
       out_cnt_q <= out_cnt_d;
       out_valid_q <= pop ? valid_popped : valid_stay;
-      slot_last_q[0] <= pop ? (fill_popped[0] ? fetch_last : slot_last_q[1]) :
-          (fill_stay[0] ? fetch_last : slot_last_q[0]);
-      slot_last_q[1] <= pop ? (fill_popped[1] ? fetch_last : slot_last_q[2]) :
-          (fill_stay[1] ? fetch_last : slot_last_q[1]);
-      slot_last_q[2] <= pop ? (fill_popped[2] ? fetch_last : slot_last_q[2]) :
-          (fill_stay[2] ? fetch_last : slot_last_q[2]);
+      slot_last_q <= (slot_last_q & ~fill) | (fill & {HOST_OUT_SLOTS{fetch_last}});
+      head_slot_q <= pop ? head_slot_next : head_slot_q;
+      fill_slot_q <= fetch_q ? fill_slot_next : fill_slot_q;
     end
   end
 
-  // Output stage data: shift on a pop, and the fetched beat joins behind the
-  // beats that stay
-  always @(posedge clk_core) begin
-    slot_data_q[0] <= pop ? (fill_popped[0] ? fetch_data : slot_data_q[1]) :
-        (fill_stay[0] ? fetch_data : slot_data_q[0]);
-    slot_data_q[1] <= pop ? (fill_popped[1] ? fetch_data : slot_data_q[2]) :
-        (fill_stay[1] ? fetch_data : slot_data_q[1]);
-    slot_data_q[2] <= pop ? (fill_popped[2] ? fetch_data : slot_data_q[2]) :
-        (fill_stay[2] ? fetch_data : slot_data_q[2]);
+  // Output ring data
+  genvar slot;
+  generate
+    for (slot = 0; slot < HOST_OUT_SLOTS; slot = slot + 1) begin : g_slot
+      always @(posedge clk_core) begin
+        if (fill[slot]) begin
+          slot_data_q[slot] <= fetch_data;
+        end
+      end
+    end
+  endgenerate
+
+  // Head slot to the port
+  reg [HOST_MEAS_BEAT_W-1:0] head_data;
+  integer pick;
+
+  always @(*) begin
+    head_data = {HOST_MEAS_BEAT_W{1'b0}};
+    for (pick = 0; pick < HOST_OUT_SLOTS; pick = pick + 1) begin
+      head_data = head_data | (slot_data_q[pick] & {HOST_MEAS_BEAT_W{head_slot_q[pick]}});
+    end
   end
 
   assign m_axis_tvalid = out_valid_q;
-  assign m_axis_tdata = slot_data_q[0];
-  assign m_axis_tlast = slot_last_q[0];
+  assign m_axis_tdata = head_data;
+  assign m_axis_tlast = |(slot_last_q & head_slot_q);
   assign meas_level = level_q;
   assign meas_drop = first_beat && !record_fits;
 

@@ -111,20 +111,28 @@ module kap_sp (
     end
   end
 
-  // Crossing
+  // Crossing. A FIFO word carries the drop count with the unknown mark split
+  // off as a bit of its own, and the count cleared under it, so the core side
+  // never compares the whole count on its way into the tag add.
+  localparam FIFO_UNKNOWN_BIT = SP_ENTRY_W;
+  localparam FIFO_W = SP_ENTRY_W + 1;
+
+  wire drop_unknown = (drop_count == SP_DROP_UNKNOWN);
+  wire [SP_DROP_W-1:0] drop_length = drop_unknown ? {SP_DROP_W{1'b0}} : drop_count;
+
   wire fifo_empty;
   wire fifo_read;
-  wire [SP_ENTRY_W-1:0] fifo_entry;
+  wire [FIFO_W-1:0] fifo_entry;
 
   kap_async_fifo #(
-      .WIDTH (SP_ENTRY_W),
+      .WIDTH (FIFO_W),
       .DEPTH (SP_FIFO_DEPTH),
       .ADDR_W(SP_FIFO_ADDR_W)
   ) u_fifo (
       .wr_clk  (clk_sample),
       .wr_rst_n(link_rst_n),
       .wr_en   (fifo_write),
-      .wr_data ({drop_count, pack_next}),
+      .wr_data ({drop_unknown, drop_length, pack_next}),
       .wr_full (fifo_full),
       .rd_clk  (clk_core),
       .rd_rst_n(rst_core_n),
@@ -133,25 +141,42 @@ module kap_sp (
       .rd_empty(fifo_empty)
   );
 
-  // Core domain, stage 1: decode the drop count
+  // Core domain, stage 1: decode the drop count. Stage 1 has two slots.
+  // The one that is not stage 1 loads the FIFO's head word on every clock,
+  // and a read only flips s1_slot to it. The read strobe follows the
+  // consumers' ready late in the cycle, so it is kept off the enables of a
+  // whole block and drives a few flops instead.
   reg valid_s1;
   reg block_seen;
-  reg [SP_BLK_W-1:0] data_s1;
-  reg gap_s1;
-  reg gap_unknown_s1;
-  reg [SP_DROP_W-1:0] drop_s1;
-  reg [SP_COUNT_LOW_W-1:0] first_low_s1;
-  reg [SP_COUNT_HIGH_W-1:0] first_high_s1;
-  reg first_carry_s1;
-  reg [SP_COUNT_LOW_W-1:0] next_low_s1;
+  reg s1_slot;
+  reg [2*SP_BLK_W-1:0] slot_data;
+  reg [1:0] slot_gap;
+  reg [1:0] slot_gap_unknown;
+  reg [2*SP_DROP_W-1:0] slot_drop;
+  reg [2*SP_COUNT_LOW_W-1:0] slot_first_low;
+  reg [2*SP_COUNT_HIGH_W-1:0] slot_first_high;
+  reg [1:0] slot_first_carry;
+  reg [2*SP_COUNT_LOW_W-1:0] slot_next_low;
   reg [SP_COUNT_HIGH_W-1:0] next_high_s1;
   reg next_carry_s1;
 
+  wire [SP_BLK_W-1:0] data_s1 = s1_slot ? slot_data[SP_BLK_W+:SP_BLK_W] : slot_data[0+:SP_BLK_W];
+  wire gap_s1 = s1_slot ? slot_gap[1] : slot_gap[0];
+  wire gap_unknown_s1 = s1_slot ? slot_gap_unknown[1] : slot_gap_unknown[0];
+  wire [SP_DROP_W-1:0] drop_s1 = s1_slot ? slot_drop[SP_DROP_W+:SP_DROP_W] : slot_drop[0+:SP_DROP_W];
+  wire [SP_COUNT_LOW_W-1:0] first_low_s1 = s1_slot ?
+      slot_first_low[SP_COUNT_LOW_W+:SP_COUNT_LOW_W] : slot_first_low[0+:SP_COUNT_LOW_W];
+  wire [SP_COUNT_HIGH_W-1:0] first_high_s1 = s1_slot ?
+      slot_first_high[SP_COUNT_HIGH_W+:SP_COUNT_HIGH_W] : slot_first_high[0+:SP_COUNT_HIGH_W];
+  wire first_carry_s1 = s1_slot ? slot_first_carry[1] : slot_first_carry[0];
+  wire [SP_COUNT_LOW_W-1:0] next_low_s1 = s1_slot ?
+      slot_next_low[SP_COUNT_LOW_W+:SP_COUNT_LOW_W] : slot_next_low[0+:SP_COUNT_LOW_W];
+
   wire [SP_DROP_W-1:0] entry_drop = fifo_entry[SP_ENTRY_DROP_LSB+:SP_DROP_W];
   wire entry_first = !block_seen;
-  wire entry_unknown = !entry_first && (entry_drop == SP_DROP_UNKNOWN);
-  wire entry_known = !entry_first && !entry_unknown && (entry_drop != {SP_DROP_W{1'b0}});
-  wire [SP_DROP_W-1:0] entry_drop_known = entry_known ? entry_drop : {SP_DROP_W{1'b0}};
+  wire entry_unknown = !entry_first && fifo_entry[FIFO_UNKNOWN_BIT];
+  wire entry_known = !entry_first && (entry_drop != {SP_DROP_W{1'b0}});
+  wire [SP_DROP_W-1:0] entry_drop_known = entry_first ? {SP_DROP_W{1'b0}} : entry_drop;
   wire [SP_STEP_W-1:0] entry_skip = {1'b0, entry_drop_known, {SP_LANE_W{1'b0}}};
   wire [SP_STEP_W-1:0] entry_step = {({1'b0, entry_drop_known} + 1'b1), {SP_LANE_W{1'b0}}};
 
@@ -160,6 +185,7 @@ module kap_sp (
   reg acq_pending;
   reg [SP_BLK_W-1:0] head_data;
   reg [SP_COUNT_W-1:0] head_count;
+  reg head_low_full;
   reg head_gap;
   reg head_gap_unknown;
   reg [SP_ERA_W-1:0] head_era;
@@ -186,31 +212,48 @@ module kap_sp (
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
-      valid_s1       <= 1'b0;
-      block_seen     <= 1'b0;
-      data_s1        <= {SP_BLK_W{1'b0}};
-      gap_s1         <= 1'b0;
-      gap_unknown_s1 <= 1'b0;
-      drop_s1        <= {SP_DROP_W{1'b0}};
-      first_low_s1   <= {SP_COUNT_LOW_W{1'b0}};
-      first_high_s1  <= {SP_COUNT_HIGH_W{1'b0}};
-      first_carry_s1 <= 1'b0;
-      next_low_s1    <= {SP_COUNT_LOW_W{1'b0}};
+      valid_s1   <= 1'b0;
+      block_seen <= 1'b0;
+      s1_slot    <= 1'b0;
     end else if (fifo_read) begin
-      valid_s1       <= 1'b1;
-      block_seen     <= 1'b1;
-      data_s1        <= fifo_entry[SP_ENTRY_BLK_LSB+:SP_BLK_W];
-      gap_s1         <= entry_known || entry_unknown;
-      gap_unknown_s1 <= entry_unknown;
-      drop_s1        <= entry_drop_known;
-      first_low_s1   <= entry_first_low[SP_COUNT_LOW_W-1:0];
-      first_high_s1  <= base_high;
-      first_carry_s1 <= entry_first_low[SP_COUNT_LOW_W];
-      next_low_s1    <= entry_next_low[SP_COUNT_LOW_W-1:0];
+      valid_s1   <= 1'b1;
+      block_seen <= 1'b1;
+      s1_slot    <= !s1_slot;
     end else if (head_load) begin
       valid_s1 <= 1'b0;
     end
   end
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot
+      localparam [0:0] SLOT = slot;
+
+      always @(posedge clk_core or negedge rst_core_n) begin
+        if (!rst_core_n) begin
+          slot_data[slot*SP_BLK_W+:SP_BLK_W] <= {SP_BLK_W{1'b0}};
+          slot_gap[slot] <= 1'b0;
+          slot_gap_unknown[slot] <= 1'b0;
+          slot_drop[slot*SP_DROP_W+:SP_DROP_W] <= {SP_DROP_W{1'b0}};
+          slot_first_low[slot*SP_COUNT_LOW_W+:SP_COUNT_LOW_W] <= {SP_COUNT_LOW_W{1'b0}};
+          slot_first_high[slot*SP_COUNT_HIGH_W+:SP_COUNT_HIGH_W] <= {SP_COUNT_HIGH_W{1'b0}};
+          slot_first_carry[slot] <= 1'b0;
+          slot_next_low[slot*SP_COUNT_LOW_W+:SP_COUNT_LOW_W] <= {SP_COUNT_LOW_W{1'b0}};
+        end else if (s1_slot != SLOT) begin
+          slot_data[slot*SP_BLK_W+:SP_BLK_W] <= fifo_entry[SP_ENTRY_BLK_LSB+:SP_BLK_W];
+          slot_gap[slot] <= entry_known || entry_unknown;
+          slot_gap_unknown[slot] <= entry_unknown;
+          slot_drop[slot*SP_DROP_W+:SP_DROP_W] <= entry_drop_known;
+          slot_first_low[slot*SP_COUNT_LOW_W+:SP_COUNT_LOW_W] <=
+              entry_first_low[SP_COUNT_LOW_W-1:0];
+          slot_first_high[slot*SP_COUNT_HIGH_W+:SP_COUNT_HIGH_W] <= base_high;
+          slot_first_carry[slot] <= entry_first_low[SP_COUNT_LOW_W];
+          slot_next_low[slot*SP_COUNT_LOW_W+:SP_COUNT_LOW_W] <=
+              entry_next_low[SP_COUNT_LOW_W-1:0];
+        end
+      end
+    end
+  endgenerate
 
   // The high part of the base pays its owed carry on every clock, not on a
   // read. The read strobe comes late from the consumers' ready, so it is kept
@@ -225,11 +268,18 @@ module kap_sp (
     end
   end
 
-  // Tagging
+  // Tagging. head_low_full marks a head count whose bits 23 to 3 are all
+  // ones, so that the status count's step of 8 is split at bit 24 with the
+  // carry between the halves taken from a register.
+  localparam COUNT_SPLIT = 24;
+
+  wire [SP_COUNT_W-1:0] head_count_next = {first_high_s1 + first_carry_s1, first_low_s1};
+
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       head_data        <= {SP_BLK_W{1'b0}};
       head_count       <= {SP_COUNT_W{1'b0}};
+      head_low_full    <= 1'b0;
       head_gap         <= 1'b0;
       head_gap_unknown <= 1'b0;
       head_era         <= {SP_ERA_W{1'b0}};
@@ -237,7 +287,8 @@ module kap_sp (
       tag_era          <= {SP_ERA_W{1'b0}};
     end else if (head_load) begin
       head_data        <= data_s1;
-      head_count       <= {first_high_s1 + first_carry_s1, first_low_s1};
+      head_count       <= head_count_next;
+      head_low_full    <= &head_count_next[COUNT_SPLIT-1:SP_LANE_W];
       head_gap         <= gap_s1;
       head_gap_unknown <= gap_unknown_s1;
       head_era         <= tag_era_next;
@@ -283,7 +334,11 @@ module kap_sp (
     end else begin
       status_overflow <= head_done && head_gap;
       if (head_done) begin
-        status_count <= head_count + SP_LANES;
+        status_count <= {
+          head_count[SP_COUNT_W-1:COUNT_SPLIT] + head_low_full,
+          head_count[COUNT_SPLIT-1:SP_LANE_W] + 1'b1,
+          head_count[SP_LANE_W-1:0]
+        };
         status_drops <= drops_sum[SP_DROP_TOTAL_W] ? {SP_DROP_TOTAL_W{1'b1}} :
             drops_sum[SP_DROP_TOTAL_W-1:0];
         status_era <= head_era;

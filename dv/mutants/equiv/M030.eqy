@@ -1,8 +1,10 @@
-# M030: reset value of drop_s1 in the sample port
+# M030: reset value of a stage-1 slot's drop count in the sample port
 #
-# drop_s1 is only read through head_load, which needs valid_s1, and valid_s1
-# is set by the same FIFO read that loads drop_s1. drop_s1, valid_s1 and
-# head_load are left unmatched so that this holds inside one partition.
+# A slot's drop count is only read through head_load, which needs valid_s1.
+# valid_s1 is set by the FIFO read that makes the other slot stage 1, and a
+# slot that is not stage 1 loads on every clock, so a reset value is never
+# read. slot_drop, valid_s1 and head_load are left unmatched so that this holds
+# inside one partition.
 #
 # sources: +incdir+rtl/include -f rtl/common/kap_common.f -f rtl/sp/kap_sp.f
 
@@ -16,7 +18,7 @@ read_slang --top kap_sp -f gate.f
 prep -top kap_sp
 
 [match kap_sp]
-gold-nomatch drop_s1
+gold-nomatch slot_drop
 gold-nomatch valid_s1
 gold-nomatch head_load
 
