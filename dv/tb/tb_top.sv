@@ -400,6 +400,7 @@ module tb_top #(
   `include "tb_loop_tests.svh"
   `include "tb_acq_tests.svh"
   `include "tb_imf_tests.svh"
+  `include "tb_commit_sweep_tests.svh"
 
   // Time limit: a hang is a failure
   initial begin
@@ -427,6 +428,7 @@ module tb_top #(
     else if (is_acq_test(test_name)) run_acq_test(test_name);
     else if (is_imf_test(test_name)) run_imf_test(test_name);
     else if (is_imf_perf_test(test_name)) run_imf_perf_test(test_name);
+    else if (is_sweep_test(test_name)) test_commit_slot_sweep();
     else run_test(test_name);
   end
 
