@@ -7,13 +7,12 @@ Firmware configures it over AXI4-Lite and receives measurements on a 64-bit AXI4
 
 The BUILD register reads version 0x0100. Release 1.0 was marked before the block was
 laid out unit by unit, and it now stands: `make synth` and `make pnr` pass for every
-unit from a clean checkout, and `make eqcheck` and `make gate-sim` pass on those
-netlists. One reduced build, the one without the fine stage, misses the core clock in
-synthesis (see the known issues). The interference mitigation front end is the first
-feature after that mark. Its closure is not complete, because `make coverage` has not
-yet run whole on this tree, so the version field stays at 1.0 until it is. The figures
-below name the make target that measured them, and the known issues at the end list
-what is unmet or unfinished.
+unit from a clean checkout, `make eqcheck` and `make gate-sim` pass on those netlists,
+and both reduced builds meet the core clock in `make synth-builds`. The interference
+mitigation front end is the first feature after that mark. Its closure is not complete,
+because `make coverage` has not yet run whole on this tree, so the version field stays
+at 1.0 until it is. The figures below name the make target that measured them, and the
+known issues at the end list what is unmet or unfinished.
 
 ```
  clk_sample domain          |  clk_core domain (400 MHz)
@@ -137,21 +136,21 @@ unless the row says otherwise.
 | wideband level step of 12 dB, adaptive blanker | blanking over 2 windows after the step, threshold 258 to 774, equal to the model | bounded release | `make test` (imf_level_step_12db) |
 | apply while 64 channels track at 32 MSPS | SAMPLE_DROPS 0, every code phase continuous, 192 records equal to the model with the change at the reported output count | no sample dropped, records exact | `make test` (imf_apply_64ch_32msps) |
 | mitigation crossings | no bundle taken in part, the last applied set in effect once idle, a transfer within 10 rounds of both clocks and an apply loaded within 14, proved unbounded at a 3-bit bundle | stated bound | `make formal` (imf_xfer, imf_cfg) |
-| synthesis, full block, ASAP7 slow corner | 280,857 cells (85 RAM macros), 95,985 um2; clk_core worst slack +17.3 ps in the netlist timing (kap_loop's DLL divider input), met by 159 ps in the layout estimate; clk_sample +719.7 ps against the 2,500 ps bound of the FIFO crossing | 400 MHz core, 32 MHz sample | `make synth` |
-| synthesis, every unit alone | clk_core worst slack: kap_sp +111.8 ps, kap_imf +1,215.4, kap_cgen +320.4, kap_corr +358.1, kap_loop +7.9, kap_host +242.6, kap_fft +381.6, kap_acqfe +126.7, kap_acqseq +130.3; kap_imf clk_sample +2,057.2 ps, its notch recursion within one sample clock | slack >= 0 | `make synth` |
-| synthesis, reduced builds | clk_core +106.8 ps without GLONASS in the netlist timing (kap_loop's DLL divider input); -197.0 ps without the fine stage (kap_loop's commit scheduler, see known issues) | slack >= 0 | `make synth-builds` |
-| layout, kap_sp alone | setup +685.9 ps at WC and +1,169.5 at BC, hold +49.8 ps at WC and +16.1 at BC (TNS 0 in all four), 734 um2 at 45.6 %, 5,103 instances, no macros, 0 violations, every net routed | every net routed, 0 violations, setup and hold >= 0 at WC and at BC | `make pnr` |
+| synthesis, full block, ASAP7 slow corner | 286,456 cells (85 RAM macros), 96,682.8 um2; clk_core worst slack +207.7 ps in the netlist timing (kap_loop's power sums, from the loop processor's one-hot state to the 40-bit accumulator `w_d_acc`), met by 197 ps in the layout estimate; clk_sample +940.7 ps against the 2,500 ps bound of the FIFO crossing | 400 MHz core, 32 MHz sample | `make synth` |
+| synthesis, every unit alone | clk_core worst slack: kap_sp +388.7 ps, kap_imf +1,215.4, kap_cgen +320.4, kap_corr +360.8, kap_loop +105.6 (port to port, `corr_inflight_ch` to `loop_upd_wr`; its worst register path +267.7), kap_host +342.1, kap_fft +381.6, kap_acqfe +266.9, kap_acqseq +253.6; kap_imf clk_sample +2,057.2 ps, its notch recursion within one sample clock | slack >= 0 | `make synth` |
+| synthesis, reduced builds | clk_core +264.7 ps without GLONASS (the fine stage's phase), 286,100 cells; +272.8 ps without the fine stage (an FFT twiddle sum), 264,014 cells; clk_sample +955.3 and +982.8 ps | slack >= 0 | `make synth-builds` |
+| layout, kap_sp alone | setup +950.1 ps at WC and +1,227.6 at BC, hold +30.2 ps at WC and +19.5 at BC (TNS 0 in all four), 843 um2 at 45.0 %, 5,798 instances, no macros, 0 violations, every net routed | every net routed, 0 violations, setup and hold >= 0 at WC and at BC | `make pnr` |
 | layout, kap_imf alone | setup +1,061.8 ps at WC and +1,224.1 at BC, hold +42.9 ps at WC and +20.0 at BC, 3,816 um2 at 42.9 %, 28,758 instances, no macros, 0 violations, every net routed | same | `make pnr` |
 | layout, kap_cgen alone | setup +994.3 ps at WC and +1,213.0 at BC, hold +43.0 ps at WC and +19.5 at BC, 885 um2 at 42.8 %, 6,500 instances, no macros, 0 violations, every net routed | same | `make pnr` |
-| layout, kap_corr alone | setup +320.4 ps at WC and +358.9 at BC, hold +41.9 ps at WC and +11.8 at BC, 8,458 um2 at 40.4 %, 41,945 instances, 11 macros, 0 violations, every net routed | same | `make pnr` |
-| layout, kap_loop alone | setup +50.3 ps at WC and +221.7 at BC, hold +42.4 ps at WC and +13.7 at BC, 10,627 um2 at 33.3 %, 30,769 instances, 23 macros, 0 violations, every net routed | same | `make pnr` |
-| layout, kap_host alone | setup +425.8 ps at WC and +949.8 at BC, hold +35.7 ps at WC and +19.5 at BC, 4,281 um2 at 36.2 %, 19,769 instances, 7 macros, 0 violations, every net routed | same | `make pnr` |
+| layout, kap_corr alone | setup +320.2 ps at WC and +358.7 at BC, hold +42.6 ps at WC and +13.5 at BC, 8,609 um2 at 40.4 %, 42,911 instances, 11 macros, 0 violations, every net routed | same | `make pnr` |
+| layout, kap_loop alone | setup +43.1 ps at WC and +227.0 at BC, hold +31.9 ps at WC and +12.0 at BC, 11,182 um2 at 28.5 %, 35,904 instances, 23 macros, 0 violations, every net routed | same | `make pnr` |
+| layout, kap_host alone | setup +250.3 ps at WC and +863.8 at BC, hold +53.2 ps at WC and +20.2 at BC, 4,482 um2 at 37.8 %, 21,958 instances, 7 macros, 0 violations, every net routed | same | `make pnr` |
 | layout, kap_fft alone, full size (55,478 cells) | setup +689.5 ps at WC and +1,100.8 at BC, hold +55.9 ps at WC and +13.2 at BC, 16,651 um2 at 36.9 %, 65,099 instances, 7 macros, 0 violations, every net routed | same | `make pnr` |
-| layout, kap_acqfe alone | setup +161.4 ps at WC and +270.3 at BC, hold +63.5 ps at WC and +13.2 at BC, 17,620 um2 at 36.0 %, 25,144 instances, 20 macros, 0 violations, every net routed | same | `make pnr` |
-| layout, kap_acqseq alone, full size (166,778 cells) | setup +36.6 ps at WC and +229.8 at BC, hold +55.4 ps at WC and +11.5 at BC, 57,508 um2 at 26.4 %, 200,291 instances, 24 macros, 0 violations, every net routed | same | `make pnr` |
-| equivalence of the synthesized netlists to the RTL | all nine units equivalent (exit 0, 3 s to 277 s), the full block equivalent from its named resets (exit 0, 1,032 s) | every unit | `make eqcheck` |
-| equivalence of the routed unit netlists to the RTL | all nine units equivalent (exit 0, 3 s to 391 s) | every unit | `make eqcheck` |
-| synthesized netlist from an unknown state | every control output known for 400 core cycles after reset on the 280,857-cell netlist of `make synth`, and a copy with irq cut off fails the check; start_across_sample_reset on a 4-channel netlist passes with 5 records bit-exact to the model (1,173 s beside other work) | all known, records bit-exact | `make gate-sim` |
+| layout, kap_acqfe alone | setup +177.5 ps at WC and +284.5 at BC, hold +59.5 ps at WC and +16.5 at BC, 17,681 um2 at 36.1 %, 25,816 instances, 20 macros, 0 violations, every net routed | same | `make pnr` |
+| layout, kap_acqseq alone, full size (167,737 cells) | setup +31.5 ps at WC and +221.1 at BC, hold +44.7 ps at WC and +11.6 at BC, 57,716 um2 at 26.4 %, 203,585 instances, 24 macros, 0 violations, every net routed | same | `make pnr` |
+| equivalence of the synthesized netlists to the RTL | all nine units equivalent (exit 0, 3 s to 279 s), the full block equivalent from its named resets (exit 0, 761 s) | every unit | `make eqcheck` |
+| equivalence of the routed unit netlists to the RTL | all nine units equivalent (exit 0, 3 s to 272 s) | every unit | `make eqcheck` |
+| synthesized netlist from an unknown state | every control output known for 400 core cycles after reset on the 286,456-cell netlist of `make synth`, and a copy with irq cut off fails the check; start_across_sample_reset on a 4-channel netlist passes with 5 records bit-exact to the model (939 s beside other work) | all known, records bit-exact | `make gate-sim` |
 | line and branch coverage of the RTL | not yet measured on this tree in one run; release 1.0 had 99.5 % of lines and 98.3 % of branches from 74 of 80 runs spread over several runner calls | 90 % per unit, every cover point hit | `make coverage` |
 | Verilator build of a top-level coverage model | 429 to 615 s each, one compile job each, four models built at once beside other work at a load of about 19 on 8 cores, in a run of `make coverage` at JOBS=4 that did not finish | about 5 minutes | `make coverage` (its builds) |
 | mutants | 54 deliberate test bugs: 49 killed, 4 proved equivalent by eqy (each proof fails on its control fault), 1 waived; 53 of 53 checker faults fire their checker | every row killed or proved, at most 2 waived | `make mutants` |
@@ -167,18 +166,6 @@ done, with its reason.
   pin count (`syn/macro_halos.tcl`), but without the slide the via pads of the register
   files run past their pins. It was not tried without the slide on the single-port
   macros.
-- `make synth-builds` fails: the build without the fine stage misses the core clock in
-  the netlist timing by 197.0 ps, on kap_loop's commit scheduler (from `commit_ch` to the
-  sequence numbers `seq`), where synthesis drove the channel decode's 38 loads from one
-  small gate. The kap_loop RTL is the same as in the default build, which meets by
-  17.3 ps (kap_loop alone by 7.9 ps, and by 50.3 ps at WC after layout), so its margin
-  moves with the rest of the block. Two attempts did not close it. A restructuring of
-  kap_loop (each channel's merge on its own flags, the DLL compare registered, the wide
-  sums added in halves, same behaviour at the ports) gave kap_loop +63.7 ps alone and
-  at least +113 ps inside every build, but the default block then missed by 53.2 ps in
-  kap_acqseq's non-coherent sum and the build without GLONASS by 30.8 ps in kap_acqfe's
-  capture, so it was not taken. Synthesis at high effort missed by 272.9 to 288.5 ps in
-  kap_loop's multiplier. The best figure stays -197.0 ps.
 - `gps_pull_in_bin_edge` fails and is listed as known. From a handoff 235 to 250 Hz off
   (the edge of a 500 Hz bin, as a search without the fine stage can hand over), the
   interface specification's typical loop parameters at 10 MSPS do not hold the narrow
@@ -234,6 +221,12 @@ done, with its reason.
 - At a release in auto mode the gain jumps by the power ratio of the release window,
   which with the jammer gone is close to 0 dB, so the gain does not return to where it
   was before the engage and recovers at one step per window.
+- No unit or top-level test freezes the snapshot ring after it has wrapped, so the
+  running power total (`ACQ_SNAP_POWER`), which takes off the power of the segment that
+  each close replaces, in two halves with a borrow between them, is checked only while
+  the segments it takes off are still empty (the first 40 after the ring starts).
+  Planted faults in that borrow and in the carry of the add that follows were caught by
+  no run of `make test`.
 - The top-level checker follows records that the measurement FIFO drops, but not
   dumps that the dump queue drops (DUMP_DROPS). A run with dump drops would make its
   record properties fire on the next record of that channel. No top-level test drops a
