@@ -27,10 +27,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 #
 # Units with macros get a lower utilization, because the pin channels of
-# macro_halos.tcl take room from the cells. kap_loop's dump queue register
-# files sit near the core edge with their pin columns facing cells; at 30 %
-# the route left violations at those pins where more nets met a column than
-# it has tracks.
+# macro_halos.tcl take room from the cells. At 30 % kap_loop's route left
+# violations at the pin columns of its dump queue register files, where more
+# nets met a column than it has tracks.
 KAP_UTILIZATION_kap_corr   = 35
 KAP_UTILIZATION_kap_loop   = 25
 KAP_UTILIZATION_kap_host   = 30
